@@ -667,22 +667,6 @@ module tb_sync;
     repeat (n) @(posedge clk);
   endtask
 
-  function automatic logic [MAX_PORTS-1:0] eligible(input int domain);
-    logic [MAX_PORTS-1:0] mask;
-    mask = '0;
-    for (int p = 0; p < NP; p++) begin
-      mask[p] = port_role[domain][p] == ROLE_MASTER && port_up[p] && as_capable[p];
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [MAX_PORTS-1:0] masters(input int domain);
-    logic [MAX_PORTS-1:0] mask;
-    mask = '0;
-    for (int p = 0; p < NP; p++) mask[p] = port_role[domain][p] == ROLE_MASTER;
-    return mask;
-  endfunction
-
   function automatic int slave_of(input int domain);
     for (int p = 0; p < NP; p++) if (port_role[domain][p] == ROLE_SLAVE) return p;
     return -1;
@@ -706,6 +690,7 @@ module tb_sync;
     wc_rx_msg_t message;
     info_t entry;
     logic [LANE_W-1:0] lane;
+    logic [MAX_PORTS-1:0] mask;
     lane = (port >= 8 && $urandom_range(1) == 1) ? 3'd4 : 3'd0;
     message = '0;
     message.port = PORT_W'(port);
@@ -724,9 +709,8 @@ module tb_sync;
     entry.epoch = epoch;
     if (expect_relay) begin
       info[info_key(domain, sequence_id)] = entry;
-      if (eligible(domain) != '0) begin
-        sync_expect[domain].push_back('{eligible(domain), sequence_id, 1'b0});
-      end
+      mask = eligible(port_role, MAX_PORTS'(port_up), MAX_PORTS'(as_capable), domain, NP);
+      if (mask != '0) sync_expect[domain].push_back('{mask, sequence_id, 1'b0});
     end
     rx_queue.push_back(message);
   endtask
@@ -842,11 +826,11 @@ module tb_sync;
       entry.neighbor_rate = pdelay.neighbor_rate[port];
       info[key] = entry;
       servo_expect[domain].push_back(key);
-      if ((eligible(domain) & ~regs.one_step_enable) != '0) begin
-        sync_expect[domain].push_back('{eligible(domain) & ~regs.one_step_enable, sequence_id, 1'b0
-                                      });
+      mask = eligible(port_role, MAX_PORTS'(port_up), MAX_PORTS'(as_capable), domain, NP);
+      if ((mask & ~regs.one_step_enable) != '0) begin
+        sync_expect[domain].push_back('{mask & ~regs.one_step_enable, sequence_id, 1'b0});
       end
-      mask = eligible(domain) & regs.one_step_enable;
+      mask = mask & regs.one_step_enable;
       for (int p = 0; p < NP; p++) begin
         if (mask[p]) onestep_expect[port_key(domain, sequence_id, p)] = 1'b1;
       end
@@ -965,7 +949,6 @@ module tb_sync;
       end
     end
   endtask
-
 
   // Scenarios
   int unsigned rollover_relays = 0;
@@ -1322,7 +1305,7 @@ module tb_sync;
     pause_round();
 
     // One master port keeps its Sync pending, another reports after the timeout
-    mask = masters(1);
+    mask = masters(port_role, 1, NP);
     held = -1;
     late = -1;
     for (int p = 0; p < NP; p++) begin
@@ -1367,7 +1350,7 @@ module tb_sync;
     wait_rx_idle();
     wait_cycles(100);
     stops_from = msg.tmr_set_log.size();
-    sync_expect[1].push_back('{masters(1), 16'd0, 1'b1});
+    sync_expect[1].push_back('{masters(port_role, 1, NP), 16'd0, 1'b1});
     expected_reason[RSN_SYNC_TIMEOUT]++;
     irq_expected++;
     wait_cycles(9000);
@@ -1396,7 +1379,7 @@ module tb_sync;
     pause_round();
 
     // One master port loses its link and another leaves the master role
-    mask = masters(0);
+    mask = masters(port_role, 0, NP);
     dropped_port = -1;
     passive_port = -1;
     for (int p = 0; p < NP; p++) begin
@@ -1423,13 +1406,13 @@ module tb_sync;
     sequence_id = next_sequence[0]++;
     send_sync(0, slave, sequence_id);
     wait_cycles(60);
-    mask  = masters(0);
+    mask  = masters(port_role, 0, NP);
     other = -1;
     for (int p = 0; p < NP; p++) if (mask[p] && other < 0) other = p;
     stops_from = msg.tmr_set_log.size();
     port_role[0][other] = ROLE_SLAVE;
     port_role[0][slave] = ROLE_MASTER;
-    sync_expect[0].push_back('{masters(0), 16'd0, 1'b1});
+    sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
     wait_cycles(20);
     send_discarded_fup(0, slave, sequence_id, RSN_NOT_SLAVE);
     wait_rx_idle();
@@ -1463,7 +1446,7 @@ module tb_sync;
     gm_change[0] = 1'b1;
     @(posedge clk);
     gm_change[0] = 1'b0;
-    sync_expect[0].push_back('{masters(0), 16'd0, 1'b1});
+    sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
     wait_cycles(20);
     send_discarded_fup(0, slave, sequence_id, RSN_FUP_EARLY);
     wait_rx_idle();
@@ -1493,7 +1476,7 @@ module tb_sync;
     set_roles(0, slave, 4);
     set_roles(3, (slave + 3) % NP, 3);
     wait_cycles(20);
-    mask = masters(0);
+    mask = masters(port_role, 0, NP);
     master = -1;
     disabled = -1;
     for (int p = 0; p < NP; p++) begin
@@ -1536,7 +1519,7 @@ module tb_sync;
     set_roles(0, slave, 6);
     msg.duplicate_percent = 40;
     msg.drop_percent = 10;
-    mask = masters(0);
+    mask = masters(port_role, 0, NP);
     slow = -1;
     for (int p = 0; p < NP; p++) if (mask[p] && slow < 0) slow = p;
     msg.report_hold[slow] = 3600;
@@ -1636,7 +1619,7 @@ module tb_sync;
     slave1 = (slave0 + 1 + $urandom_range(NP - 2)) % NP;
     set_roles(0, slave0, 4);
     set_roles(1, slave1, 4);
-    mask = masters(0);
+    mask = masters(port_role, 0, NP);
     master0 = -1;
     for (int p = 0; p < NP; p++) if (mask[p] && master0 < 0) master0 = p;
     rx_withdraw_after = 4;
@@ -1983,7 +1966,7 @@ module tb_sync;
     end
     if (rise) begin
       set_roles(0, -1, 5);
-      sync_expect[0].push_back('{masters(0), 16'd0, 1'b1});
+      sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
       gm_self[0] = 1'b1;
     end else begin
       gm.note_fall(0, 1'b1);

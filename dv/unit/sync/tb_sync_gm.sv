@@ -90,22 +90,6 @@ module tb_sync_gm
     return line.domain_time + u + scaled;
   endfunction
 
-  function automatic logic [MAX_PORTS-1:0] eligible(input int domain);
-    logic [MAX_PORTS-1:0] mask;
-    mask = '0;
-    for (int p = 0; p < NP; p++) begin
-      mask[p] = port_role[domain][p] == ROLE_MASTER && port_up[p] && as_capable[p];
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [MAX_PORTS-1:0] masters(input int domain);
-    logic [MAX_PORTS-1:0] mask;
-    mask = '0;
-    for (int p = 0; p < NP; p++) mask[p] = port_role[domain][p] == ROLE_MASTER;
-    return mask;
-  endfunction
-
   function automatic bit has_slave(input int domain);
     for (int p = 0; p < NP; p++) if (port_role[domain][p] == ROLE_SLAVE) return 1'b1;
     return 1'b0;
@@ -153,7 +137,8 @@ module tb_sync_gm
         end
       end
     end
-    if (expect_cancel && masters(domain) != '0) cancel_expect[domain].push_back(masters(domain));
+    if (expect_cancel && masters(port_role, domain, NP) != '0)
+      cancel_expect[domain].push_back(masters(port_role, domain, NP));
     while (tick_expect[domain].size() != 0) begin
       if (tick_expect[domain][0].cycle + 20 < cycle) begin
         fail($sformatf("domain %0d: a tick was not served before gm_self fell", domain));
@@ -207,7 +192,7 @@ module tb_sync_gm
     if (rst_n && tmr_valid && tmr.kind == TMR_SYNC_TX && owned[tmr.domain]) begin
       logic [MAX_PORTS-1:0] mask;
       int first;
-      mask  = eligible(tmr.domain);
+      mask  = eligible(port_role, MAX_PORTS'(port_up), MAX_PORTS'(as_capable), tmr.domain, NP);
       first = -1;
       for (int p = NP - 1; p >= 0; p--) if (mask[p]) first = p;
       if (int'(tmr.port) == first && gm_self[tmr.domain] && anchor_valid[tmr.domain] && !has_slave(

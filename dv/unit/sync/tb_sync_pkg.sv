@@ -68,4 +68,19 @@ package tb_sync_pkg;
     return relay_correction(upstream_correction, 0, mean_link_delay, upstream_rate, neighbor_rate);
   endfunction
 
+  // Master ports of a domain, and those of them that are up and asCapable
+  function automatic logic [MAX_PORTS-1:0] masters(input wc_role_vec_t role, input int domain,
+                                                   input int num_ports);
+    logic [MAX_PORTS-1:0] mask;
+    mask = '0;
+    for (int p = 0; p < num_ports; p++) mask[p] = role[domain][p] == ROLE_MASTER;
+    return mask;
+  endfunction
+
+  function automatic logic [MAX_PORTS-1:0] eligible(
+      input wc_role_vec_t role, input logic [MAX_PORTS-1:0] up, input logic [MAX_PORTS-1:0] capable,
+      input int domain, input int num_ports);
+    return masters(role, domain, num_ports) & up & capable;
+  endfunction
+
 endpackage
