@@ -11,11 +11,13 @@ domain's Syncs itself (see Origination as grandmaster).
 
 The unit has three parts. A sequencer (``wc_sync_sequencer``, with its state
 in ``wc_sync_domains``) takes one received message, timer event or domain
-event per cycle and keeps the pairing state of every domain in flops. Job
-slots (three of them) each run one chain of ALU operations: the
-ingress conversion of a Sync, one port's Follow_Up, or the per-domain terms of
-a paired Follow_Up. They sit in ``wc_sync_jobs`` with the arbiters of the
-ports they share. The wide per-domain values live in the context RAM of
+event per cycle and keeps the pairing state of every domain in flops. Both
+sit in ``wc_sync_control`` with the timer, transmit and counter queues that
+the sequencer fills. Job slots (three of them) each run one chain of ALU
+operations: the ingress conversion of a Sync, one port's Follow_Up, or the
+per-domain terms of a paired Follow_Up. They sit in ``wc_sync_jobs`` with the
+transmit channel, and ``wc_sync_arbiter`` shares the ALU channels, the
+peer-delay lookup and the context port among them. The wide per-domain values live in the context RAM of
 ``wc_msg``, and one *loaded context* register holds them for the domain whose
 Follow_Ups are being computed. Jobs of that domain share the loaded context,
 so a job carries only its own port, sequenceId and two operands.

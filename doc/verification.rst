@@ -448,11 +448,11 @@ loader's drain step, which no test reaches.
      - equal for every input (the module has no registers)
      - 5 to 11 s
    * - m52
-     - loop over the context sources in ``wc_sync_jobs.sv``
-     - ``wc_sync_jobs`` with its jobs and FIFO
+     - loop over the context sources in ``wc_sync_arbiter.sv``
+     - ``wc_sync_arbiter`` with its FIFO
      - equal in every cycle after a reset of two clock edges, with no bound on
        the depth
-     - 24 to 37 s
+     - 6 s
    * - m502
      - loop over the 32 result bits in ``crc32_zeros`` of
        ``wc_port_tx_pkg.sv``

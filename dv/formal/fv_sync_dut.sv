@@ -159,18 +159,18 @@ module fv_sync_dut
   );
 
   // Sequencer acts on a Sync receipt timeout
-  assign timeout_taken = dut.action == wc_sync_pkg::ACT_SYNC_TIMEOUT;
-  assign timeout_domain = dut.action_domain;
+  assign timeout_taken  = dut.control.action == wc_sync_pkg::ACT_SYNC_TIMEOUT;
+  assign timeout_domain = dut.control.action_domain;
 
   // gm_self is low, so the harness never originates
-  assign origin_pending = dut.origin_pending;
+  assign origin_pending = dut.control.origin_pending;
   for (genvar d = 0; d < ND; d++) begin : g_slave_valid
-    assign slave_valid[d] = dut.slave_valid[d];
+    assign slave_valid[d] = dut.control.slave_valid[d];
   end
 
   // Sequencer starts a relay
-  assign relay_start = dut.action == wc_sync_pkg::ACT_SYNC;
-  assign relay_domain = dut.action_domain;
+  assign relay_start  = dut.control.action == wc_sync_pkg::ACT_SYNC;
+  assign relay_domain = dut.control.action_domain;
 
   // Job slots
   for (genvar j = 0; j < JOBS; j++) begin : g_job
@@ -187,7 +187,7 @@ module fv_sync_dut
 
   // Domain state
   for (genvar d = 0; d < ND; d++) begin : g_state
-    assign gen[d] = dut.gen[d];
+    assign gen[d] = dut.control.gen[d];
     assign held_sequence[d] = dut.held_sequence[d];
     assign sync_state[d] = dut.sync_state[d];
   end
@@ -203,13 +203,13 @@ module fv_sync_dut
   assign tx_locked = dut.jobs.tx_locked;
   assign tx_locked_source = dut.jobs.tx_locked_source;
   assign txq_valid = dut.txq_valid;
-  assign dest_count = dut.jobs.dest_queue.count;
-  assign dest_kind = dut.jobs.dest_head.kind;
-  assign dest_job = dut.jobs.dest_head.job;
-  assign ctx_locked = dut.jobs.ctx_locked;
-  assign ctx_locked_source = dut.jobs.ctx_locked_source;
-  assign alu_locked = dut.jobs.alu_locked;
-  assign alu_locked_job = dut.jobs.alu_locked_job;
+  assign dest_count = dut.jobs.arbiter.dest_queue.count;
+  assign dest_kind = dut.jobs.arbiter.dest_head.kind;
+  assign dest_job = dut.jobs.arbiter.dest_head.job;
+  assign ctx_locked = dut.jobs.arbiter.ctx_locked;
+  assign ctx_locked_source = dut.jobs.arbiter.ctx_locked_source;
+  assign alu_locked = dut.jobs.arbiter.alu_locked;
+  assign alu_locked_job = dut.jobs.arbiter.alu_locked_job;
   assign context_domain = dut.context_domain;
   assign pair_domain = dut.pair_domain;
   assign loader_domain = dut.loaded.loader_domain;
@@ -222,13 +222,13 @@ module fv_sync_dut
   assign loader_gen = dut.loaded.loader_gen;
   assign loader_got = dut.loaded.loader_got;
   for (genvar d = 0; d < ND; d++) begin : g_relay
-    assign relay_ok[d] = dut.relay_ok[d];
+    assign relay_ok[d] = dut.control.relay_ok[d];
   end
-  assign dest_read_ptr = dut.jobs.dest_queue.read_ptr;
-  assign dest_write_ptr = dut.jobs.dest_queue.write_ptr;
-  assign txq_count = dut.tx_queue.count;
-  assign txq_read_ptr = dut.tx_queue.read_ptr;
-  assign txq_write_ptr = dut.tx_queue.write_ptr;
-  assign sequencer = dut.sequencer;
+  assign dest_read_ptr = dut.jobs.arbiter.dest_queue.read_ptr;
+  assign dest_write_ptr = dut.jobs.arbiter.dest_queue.write_ptr;
+  assign txq_count = dut.control.tx_queue.count;
+  assign txq_read_ptr = dut.control.tx_queue.read_ptr;
+  assign txq_write_ptr = dut.control.tx_queue.write_ptr;
+  assign sequencer = dut.control.sequencer;
 
 endmodule

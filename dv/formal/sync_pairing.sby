@@ -16,7 +16,7 @@ taken_offered: depth 24
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions -D FORMAL wc_pkg.sv wc_sync_pkg.sv wc_sync_fifo.sv wc_sync_job.sv wc_sync_context.sv wc_sync_jobs.sv wc_sync_sequencer.sv wc_sync_domains.sv wc_sync.sv fv_sync_dut.sv --top fv_sync_dut
+read_slang --ignore-assertions -D FORMAL wc_pkg.sv wc_sync_pkg.sv wc_sync_fifo.sv wc_sync_job.sv wc_sync_context.sv wc_sync_jobs.sv wc_sync_arbiter.sv wc_sync_sequencer.sv wc_sync_domains.sv wc_sync_control.sv wc_sync.sv fv_sync_dut.sv --top fv_sync_dut
 read_slang -D FORMAL wc_pkg.sv wc_sync_pkg.sv fv_sync.sv --top fv_sync
 prep -top fv_sync
 taken_offered: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_rx_taken_offered %d
@@ -33,8 +33,10 @@ rtl/core/wc_sync_fifo.sv
 rtl/core/wc_sync_job.sv
 rtl/core/wc_sync_context.sv
 rtl/core/wc_sync_jobs.sv
+rtl/core/wc_sync_arbiter.sv
 rtl/core/wc_sync_sequencer.sv
 rtl/core/wc_sync_domains.sv
+rtl/core/wc_sync_control.sv
 rtl/core/wc_sync.sv
 dv/formal/fv_sync_dut.sv
 dv/formal/fv_sync.sv

@@ -103,107 +103,53 @@ module wc_sync
 );
 
   // Domain state
-  logic              [   PORT_W-1:0] slave_port           [ND];
-  logic                              slave_valid          [ND];
-  logic              [         15:0] held_sequence        [ND];
-  wc_sync_state_e                    sync_state           [ND];
-  logic              [    GEN_W-1:0] gen                  [ND];
-  logic                              ingress_ok           [ND];
-  logic                              relay_ok             [ND];
-  logic                              one_step_held        [ND];
-  logic                              gm_pending           [ND];
-  logic                              sync_timeout_pending [ND];
-  logic                              fup_timeout_pending  [ND];
-  logic              [       ND-1:0] origin_pending;
-  wc_sync_pd_state_e                 pd_state             [NP] [ND];
-  logic              [MAX_PORTS-1:0] master_mask          [ND];
-  logic              [MAX_PORTS-1:0] eligible_mask        [ND];
-  logic                              slave_changed        [ND];
-  logic                              stamped_any          [ND];
-  logic                              gm_self_vector       [ND];
-
-  logic                              context_idle;
-  logic                              context_pair_granted;
-  logic              [ W0_TLV_W-1:0] context_tlv;
+  wc_sync_pd_state_e                           pd_state             [NP] [ND];
+  wc_sync_state_e                              sync_state           [ND];
+  logic                                        ingress_ok           [ND];
+  logic              [        15:0]            held_sequence        [ND];
+  logic              [      ND-1:0]            domain_reset;
+  logic              [      ND-1:0][GEN_W-1:0] domain_gen;
+  logic              [      ND-1:0]            domain_relay_ok;
+  logic              [      ND-1:0]            domain_stamped;
+  logic              [      ND-1:0]            domain_origin;
+  logic                                        gm_self_vector       [ND];
 
   // Loaded context
-  logic              [ DOMAIN_W-1:0] context_domain;
-  logic              [    GEN_W-1:0] context_gen;
-  logic                              context_ready;
-  logic                              context_ingress_ok;
-  logic              [         15:0] context_sequence;
-  wc_ts80_t                          context_origin;
-  wc_time_t                          context_ingress;
-  wc_dur_t                           context_base;
-  wc_rate_t                          context_rate;
+  logic                                        context_idle;
+  logic                                        context_pair_granted;
+  logic              [W0_TLV_W-1:0]            context_tlv;
+  logic              [DOMAIN_W-1:0]            context_domain;
+  logic              [   GEN_W-1:0]            context_gen;
+  logic                                        context_ready;
+  logic                                        context_ingress_ok;
+  logic              [        15:0]            context_sequence;
+  wc_ts80_t                                    context_origin;
+  wc_time_t                                    context_ingress;
+  wc_dur_t                                     context_base;
+  wc_rate_t                                    context_rate;
 
-  // Queues
-  logic              [$clog2(5)-1:0] tmr_free;
-  logic              [$clog2(3)-1:0] txq_free;
-  logic              [$clog2(3)-1:0] cnt_free;
-  logic                              tmr_push_first;
-  logic                              tmr_push_second;
-  wc_tmr_evt_t                       tmr_first;
-  wc_tmr_evt_t                       tmr_second;
-  logic                              txq_push;
-  wc_sync_tx_entry_t                 txq_entry;
-  logic                              txq_valid;
-  wc_sync_tx_entry_t                 txq_head;
-  logic                              txq_pop;
-  logic                              cnt_push;
-  wc_cnt_evt_t                       cnt_entry;
+  // Pairing
+  logic                                        pair_request;
+  logic                                        pair_load;
+  logic                                        pair_accept;
+  logic              [DOMAIN_W-1:0]            pair_domain;
+  // Waiver: tlv_present and the reserved bits are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wc_body_sync_t                               rx_body;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              [W0_TLV_W-1:0]            rx_tlv;
 
-  wc_sync_fifo #(
-      .T    (wc_tmr_evt_t),
-      .DEPTH(4)
-  ) tmr_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_first (tmr_push_first),
-      .data_first (tmr_first),
-      .push_second(tmr_push_second),
-      .data_second(tmr_second),
-      .free       (tmr_free),
-      .out_valid  (tmr_set_valid),
-      .out_data   (tmr_set),
-      .out_ready  (tmr_set_ready)
-  );
+  assign rx_body = wc_body_sync_t'(rx.body);
+  assign rx_tlv = {
+    rx_body.scaled_last_gm_freq_change, rx_body.last_gm_phase_change, rx_body.gm_time_base_indicator
+  };
 
-  wc_sync_fifo #(
-      .T    (wc_sync_tx_entry_t),
-      .DEPTH(2)
-  ) tx_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_first (txq_push),
-      .data_first (txq_entry),
-      .push_second(1'b0),
-      .data_second(txq_entry),
-      .free       (txq_free),
-      .out_valid  (txq_valid),
-      .out_data   (txq_head),
-      .out_ready  (txq_pop)
-  );
-
-  wc_sync_fifo #(
-      .T    (wc_cnt_evt_t),
-      .DEPTH(2)
-  ) cnt_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_first (cnt_push),
-      .data_first (cnt_entry),
-      .push_second(1'b0),
-      .data_second(cnt_entry),
-      .free       (cnt_free),
-      .out_valid  (cnt_valid),
-      .out_data   (cnt),
-      .out_ready  (cnt_ready)
-  );
+  always_comb begin
+    for (int d = 0; d < ND; d++) gm_self_vector[d] = gm_self[d];
+  end
 
   // Job slots and shared ports
   logic                                job_start           [JOBS];
-  logic               [      JOBS-1:0] job_start_bits;
   wc_sync_job_start_t                  job_start_data;
   logic                                job_stale           [JOBS];
   logic               [    PORT_W-1:0] job_port            [JOBS];
@@ -214,7 +160,6 @@ module wc_sync
   logic                                job_port_end        [JOBS];
   logic                                job_slot_sent       [JOBS];
   logic                                job_owner           [JOBS];
-  logic               [        ND-1:0] prepare_any;
   logic                                job_fup_done        [JOBS];
   logic                                free_found;
   logic               [     JOB_W-1:0] free_job;
@@ -238,6 +183,86 @@ module wc_sync
   logic                                context_read_grant;
   logic                                context_rsp_valid;
   logic               [           1:0] context_rsp_word;
+  logic                                txq_valid;
+  wc_sync_tx_entry_t                   txq_head;
+  logic                                txq_pop;
+
+  wc_sync_control #(
+      .ctx_req_t(ctx_req_t),
+      .NP       (NP),
+      .ND       (ND)
+  ) control (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .port_role           (port_role),
+      .port_up             (port_up),
+      .as_capable          (as_capable),
+      .one_step_enable     (regs.one_step_enable),
+      .count               (count),
+      .gm_change           (gm_change),
+      .gm_self             (gm_self),
+      .anchor_valid        (anchor_valid),
+      .rx_valid            (rx_valid),
+      .rx                  (rx),
+      .rx_ready            (rx_ready),
+      .tmr_valid           (tmr_valid),
+      .tmr                 (tmr),
+      .tmr_set_valid       (tmr_set_valid),
+      .tmr_set             (tmr_set),
+      .tmr_set_ready       (tmr_set_ready),
+      .rpt_valid           (rpt_valid),
+      .rpt                 (rpt),
+      .rpt_ready           (rpt_ready),
+      .cnt_valid           (cnt_valid),
+      .cnt                 (cnt),
+      .cnt_ready           (cnt_ready),
+      .sync_timeout        (sync_timeout),
+      .irq_set             (irq_set),
+      .job_start           (job_start),
+      .job_start_data      (job_start_data),
+      .job_stale           (job_stale),
+      .free_found          (free_found),
+      .free_job            (free_job),
+      .domain_sending      (domain_sending),
+      .domain_slot_sending (domain_slot_sending),
+      .job_port            (job_port),
+      .job_domain          (job_domain),
+      .job_record_busy     (job_record_busy),
+      .job_ingress_done    (job_ingress_done),
+      .job_stamped         (job_stamped),
+      .job_port_end        (job_port_end),
+      .job_slot_sent       (job_slot_sent),
+      .job_owner           (job_owner),
+      .job_fup_done        (job_fup_done),
+      .txq_valid           (txq_valid),
+      .txq_head            (txq_head),
+      .txq_pop             (txq_pop),
+      .pd_state            (pd_state),
+      .sync_state          (sync_state),
+      .ingress_ok          (ingress_ok),
+      .held_sequence       (held_sequence),
+      .domain_reset        (domain_reset),
+      .domain_gen          (domain_gen),
+      .domain_relay_ok     (domain_relay_ok),
+      .domain_stamped      (domain_stamped),
+      .domain_origin       (domain_origin),
+      .context_pair_granted(context_pair_granted),
+      .context_ready       (context_ready),
+      .context_idle        (context_idle),
+      .context_domain      (context_domain),
+      .context_gen         (context_gen),
+      .context_sequence    (context_sequence),
+      .context_origin      (context_origin),
+      .context_tlv         (context_tlv),
+      .pair_request        (pair_request),
+      .pair_load           (pair_load),
+      .pair_accept         (pair_accept),
+      .pair_domain         (pair_domain),
+      .pair_write_want     (pair_write_want),
+      .pair_write_req      (pair_write_req),
+      .pair_write_raised   (pair_write_raised),
+      .ctx_ready           (ctx_ready)
+  );
 
   wc_sync_jobs #(
       .alu_req_t   (alu_req_t),
@@ -330,245 +355,15 @@ module wc_sync
       .tx_ready           (tx_ready)
   );
 
-  // Inputs are refused until the first cycle after reset
-  logic running;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
-
-  // Sequencer
-  sequencer_e                   sequencer;
-  sequencer_e                   sequencer_next;
-  action_e                      action;
-  logic          [DOMAIN_W-1:0] action_domain;
-  logic          [      ND-1:0] domain_reset;
-  logic          [DOMAIN_W-1:0] pair_domain;
-  // Waiver: tlv_present and the reserved bits are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wc_body_sync_t                rx_body;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic          [DOMAIN_W-1:0] rx_domain;
-  logic          [W0_TLV_W-1:0] rx_tlv;
-  logic                         rx_one_step;
-  logic                         pair_request;
-  logic                         pair_load;
-  logic                         pair_accept;
-  logic                         report_match;
-  logic                         report_ends;
-  logic                         record_start;
-  logic          [  PORT_W-1:0] record_port;
-  logic          [  PORT_W-1:0] rpt_port;
-  logic          [DOMAIN_W-1:0] rpt_domain;
-
-  assign rx_body = wc_body_sync_t'(rx.body);
-  assign rx_domain = rx.domain;
-  assign rx_tlv = {
-    rx_body.scaled_last_gm_freq_change, rx_body.last_gm_phase_change, rx_body.gm_time_base_indicator
-  };
-  assign rpt_port = rpt.port;
-  assign rpt_domain = rpt.domain;
-
-  wc_sync_sequencer #(
-      .NP(NP),
-      .ND(ND)
-  ) steps (
-      .running             (running),
-      .sequencer           (sequencer),
-      .slave_port          (slave_port),
-      .slave_valid         (slave_valid),
-      .slave_changed       (slave_changed),
-      .master_mask         (master_mask),
-      .eligible_mask       (eligible_mask),
-      .held_sequence       (held_sequence),
-      .sync_state          (sync_state),
-      .gen                 (gen),
-      .ingress_ok          (ingress_ok),
-      .one_step_held       (one_step_held),
-      .one_step_enable     (regs.one_step_enable),
-      .count               (count),
-      .job_owner           (job_owner),
-      .job_port            (job_port),
-      .job_domain          (job_domain),
-      .gm_pending          (gm_pending),
-      .sync_timeout_pending(sync_timeout_pending),
-      .fup_timeout_pending (fup_timeout_pending),
-      .origin_pending      (origin_pending & gm_self),
-      .pd_state            (pd_state),
-      .port_role           (port_role),
-      .tmr_free            (tmr_free),
-      .txq_free            (txq_free),
-      .cnt_free            (cnt_free),
-      .free_found          (free_found),
-      .free_job            (free_job),
-      .domain_sending      (domain_sending),
-      .domain_slot_sending (domain_slot_sending),
-      .context_pair_granted(context_pair_granted),
-      .context_ready       (context_ready),
-      .context_idle        (context_idle),
-      .context_domain      (context_domain),
-      .context_gen         (context_gen),
-      .pair_domain         (pair_domain),
-      .pair_write_raised   (pair_write_raised),
-      .ctx_ready           (ctx_ready),
-      .rx_valid            (rx_valid),
-      .rx                  (rx),
-      .rx_ready            (rx_ready),
-      .rx_one_step         (rx_one_step),
-      .rpt_valid           (rpt_valid),
-      .rpt                 (rpt),
-      .rpt_ready           (rpt_ready),
-      .report_match        (report_match),
-      .report_ends         (report_ends),
-      .action              (action),
-      .action_domain       (action_domain),
-      .domain_reset        (domain_reset),
-      .sequencer_next      (sequencer_next),
-      .pair_request        (pair_request),
-      .pair_load           (pair_load),
-      .pair_accept         (pair_accept),
-      .record_start        (record_start),
-      .record_port         (record_port),
-      .prepare_any         (prepare_any),
-      .job_start           (job_start),
-      .job_start_bits      (job_start_bits),
-      .job_start_data      (job_start_data),
-      .tmr_push_first      (tmr_push_first),
-      .tmr_push_second     (tmr_push_second),
-      .tmr_first           (tmr_first),
-      .tmr_second          (tmr_second),
-      .txq_push            (txq_push),
-      .txq_entry           (txq_entry),
-      .cnt_push            (cnt_push),
-      .cnt_entry           (cnt_entry)
-  );
-
-  // Pairing write of word 0, from the loaded context
-  always_comb begin
-    pair_write_want = sequencer == SQ_PAIR_WRITE && free_found;
-    pair_write_req = '0;
-    pair_write_req.write = 1'b1;
-    pair_write_req.addr = ctx_domain_addr(pair_domain, 2'd0);
-    pair_write_req.wdata[W0_TLV_W-1:0] = context_tlv;
-    pair_write_req.wdata[W0_ORIGIN_LSB+:80] = context_origin;
-    pair_write_req.wdata[W0_SEQUENCE_LSB+:16] = context_sequence;
-  end
-
-  // A job goes stale at the first clearing of its domain and stays stale. The
-  // two-bit generation alone would wrap after four clearings and let a job that
-  // stalled that long write a record again.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int j = 0; j < JOBS; j++) job_stale[j] <= 1'b0;
-    end else begin
-      for (int j = 0; j < JOBS; j++) begin
-        if (job_start[j]) begin
-          job_stale[j] <= job_start_data.gen != gen[job_start_data.domain] +
-              GEN_W'(domain_reset[job_start_data.domain]);
-        end else if (domain_reset[job_domain[j]]) begin
-          job_stale[j] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sequencer   <= SQ_IDLE;
-      pair_domain <= '0;
-    end else begin
-      sequencer <= sequencer_next;
-      if (action == ACT_PAIR) pair_domain <= rx_domain;
-    end
-  end
-
-  wc_sync_domains #(
-      .NP(NP),
-      .ND(ND)
-  ) domains (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .port_role           (port_role),
-      .port_up             (port_up),
-      .as_capable          (as_capable),
-      .one_step_enable     (regs.one_step_enable),
-      .gm_change           (gm_change),
-      .gm_self             (gm_self),
-      .anchor_valid        (anchor_valid),
-      .tmr_valid           (tmr_valid),
-      .tmr                 (tmr),
-      .action              (action),
-      .action_domain       (action_domain),
-      .domain_reset        (domain_reset),
-      .rx_domain           (rx_domain),
-      .rx_sequence_id      (rx.sequence_id),
-      .rx_one_step         (rx_one_step),
-      .pair_accept         (pair_accept),
-      .pair_domain         (pair_domain),
-      .report_taken        (rpt_valid && rpt_ready && report_match),
-      .report_ends         (report_ends),
-      .rpt_port            (rpt_port),
-      .rpt_domain          (rpt_domain),
-      .record_start        (record_start),
-      .record_port         (record_port),
-      .context_domain      (context_domain),
-      .job_stale           (job_stale),
-      .job_port            (job_port),
-      .job_domain          (job_domain),
-      .job_record_busy     (job_record_busy),
-      .job_ingress_done    (job_ingress_done),
-      .job_stamped         (job_stamped),
-      .job_port_end        (job_port_end),
-      .job_slot_sent       (job_slot_sent),
-      .job_fup_done        (job_fup_done),
-      .slave_port          (slave_port),
-      .slave_valid         (slave_valid),
-      .held_sequence       (held_sequence),
-      .sync_state          (sync_state),
-      .gen                 (gen),
-      .ingress_ok          (ingress_ok),
-      .relay_ok            (relay_ok),
-      .one_step_held       (one_step_held),
-      .gm_pending          (gm_pending),
-      .sync_timeout_pending(sync_timeout_pending),
-      .fup_timeout_pending (fup_timeout_pending),
-      .origin_pending      (origin_pending),
-      .pd_state            (pd_state),
-      .master_mask         (master_mask),
-      .eligible_mask       (eligible_mask),
-      .slave_changed       (slave_changed),
-      .stamped_any         (stamped_any),
-      .sync_timeout        (sync_timeout),
-      .irq_set             (irq_set)
-  );
-
-
-  // Loaded context
-  logic [ND-1:0][GEN_W-1:0] gen_vector;
-  logic [ND-1:0] relay_ok_vector;
-  logic [ND-1:0] stamped_vector;
-  logic [ND-1:0] origin_vector;
-
-  always_comb begin
-    for (int d = 0; d < ND; d++) begin
-      gen_vector[d] = gen[d];
-      origin_vector[d] = !slave_valid[d];
-      gm_self_vector[d] = gm_self[d];
-      relay_ok_vector[d] = relay_ok[d];
-      stamped_vector[d] = stamped_any[d] || prepare_any[d];
-    end
-  end
-
   wc_sync_context #(
       .ND(ND)
   ) loaded (
       .clk               (clk),
       .rst_n             (rst_n),
-      .gen               (gen_vector),
-      .relay_ok          (relay_ok_vector),
-      .stamped_any       (stamped_vector),
-      .origin            (origin_vector),
+      .gen               (domain_gen),
+      .relay_ok          (domain_relay_ok),
+      .stamped_any       (domain_stamped),
+      .origin            (domain_origin),
       .anchor            (anchor),
       .domain_reset      (domain_reset),
       .users             (any_context_user),
@@ -627,14 +422,6 @@ module wc_sync
   /* verilator lint_on UNUSEDSIGNAL */
   assign tx_onestep_body = wc_tx_body_onestep_t'(tx.body);
 
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_ready |-> sequencer != SQ_PAIR_WAIT);
-  assert property (@(posedge clk) disable iff (!rst_n) rx_ready |-> rx_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) sequencer == SQ_PAIR_DROP |-> pair_write_raised);
-  assert property (@(posedge clk) disable iff (!rst_n) pair_write_raised |-> sequencer inside {
-      SQ_PAIR_WRITE, SQ_PAIR_DROP});
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(job_start_bits));
-  assert property (@(posedge clk) disable iff (!rst_n) job_start_bits != '0 |-> free_found);
-  assert property (@(posedge clk) disable iff (!rst_n) sequencer != SQ_IDLE |-> free_found);
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx.kind == TXK_SYNC &&
       tx_onestep_body.one_step |-> $onehot(
       tx.port_mask

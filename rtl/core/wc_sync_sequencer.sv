@@ -2,7 +2,7 @@
 // event or the offered message, classifies it, and names the queue pushes and
 // the job start of that step. Reports and stamped records start port jobs in
 // the cycles the sequencer leaves free. The state it acts on is held in
-// wc_sync.
+// wc_sync_domains.
 module wc_sync_sequencer
   import wc_pkg::*;
   import wc_sync_pkg::*;

@@ -12,8 +12,10 @@ rtl/core/wc_sync_fifo.sv
 rtl/core/wc_sync_job.sv
 rtl/core/wc_sync_context.sv
 rtl/core/wc_sync_jobs.sv
+rtl/core/wc_sync_arbiter.sv
 rtl/core/wc_sync_sequencer.sv
 rtl/core/wc_sync_domains.sv
+rtl/core/wc_sync_control.sv
 rtl/core/wc_sync.sv
 dv/unit/sync/tb_sync_pkg.sv
 dv/unit/sync/tb_sync_alu.sv

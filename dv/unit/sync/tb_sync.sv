@@ -57,7 +57,7 @@ module tb_sync;
     if (cycle > WATCHDOG) begin
       $display("jobs %s %s %s, loader %s, sequencer %s", dut.jobs.g_job[0].job.state.name(),
                dut.jobs.g_job[1].job.state.name(), dut.jobs.g_job[2].job.state.name(),
-               dut.loaded.loader.name(), dut.sequencer.name());
+               dut.loaded.loader.name(), dut.control.sequencer.name());
       $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
     end
   end
@@ -623,11 +623,11 @@ module tb_sync;
   task automatic withdraw_rx();
     logic [$bits(wc_rx_msg_t)-1:0] junk;
     string where;
-    where = dut.sequencer.name();
+    where = dut.control.sequencer.name();
     if (ctx_valid && ctx.write && ctx.addr == ctx_domain_addr(rx.domain, 2'd0)) begin
       where = "word 0 write raised";
     end
-    if (rx.msg_type == MSG_SYNC && rx.flags == 16'h0 && dut.one_step_held[rx.domain]) begin
+    if (rx.msg_type == MSG_SYNC && rx.flags == 16'h0 && dut.control.one_step_held[rx.domain]) begin
       where = "one-step Sync before its second look";
     end
     withdrawals[where]++;
@@ -1023,7 +1023,7 @@ module tb_sync;
       if (round == 6) begin
         // Reset while a one-step Sync waits for its ingress conversion
         send_onestep(0, slave0, next_sequence[0]++, 0, 300);
-        while (!(rx_valid && rx.msg_type == MSG_SYNC && rx.flags == 16'h0 && dut.one_step_held[0] &&
+        while (!(rx_valid && rx.msg_type == MSG_SYNC && rx.flags == 16'h0 && dut.control.one_step_held[0] &&
                  !dut.ingress_ok[0]))
         @(posedge clk);
         rst_n <= 1'b0;
@@ -1720,7 +1720,7 @@ module tb_sync;
       string state;
       logic  held;
       state = job_state(j);
-      held  = dut.jobs.ctx_locked && dut.jobs.ctx_locked_source == 3'(2 + j);
+      held  = dut.jobs.arbiter.ctx_locked && dut.jobs.arbiter.ctx_locked_source == 3'(2 + j);
       if (rst_n && state == "JS_RECORD_WRITE" && dut.job_stale[j] && !held) stale_wait_seen = 1'b1;
     end
   end
@@ -1773,7 +1773,7 @@ module tb_sync;
         do begin
           @(posedge clk);
           state = job_state(0);
-        end while (!(state == "JS_INGRESS_WRITE" && dut.jobs.job_gen[0] == dut.gen[0]));
+        end while (!(state == "JS_INGRESS_WRITE" && dut.jobs.job_gen[0] == dut.control.gen[0]));
         step_done = 1'b1;
       end
     join_none

@@ -205,8 +205,6 @@ Open items that are not test failures:
 - Synthesis reports reads by a 4-bit port index into ten-entry arrays (SV-276
   warnings in `make elab`); they are in range by construction but give unknown
   values in simulation if an index were ever out of range.
-- `wc_sync.sv` (674 lines, about 350 of them ports and connections) and
-  `wc_sync_jobs.sv` (628 lines) are past the 600-line guide for one module.
 - The chain and network testbenches do not yet run to the end under
   Verilator, so the coverage figures above leave them out. Under Verilator
   the random-state runs `sys_regs_randinit`, `sys_axil_randinit` and
