@@ -2075,6 +2075,111 @@ module tb_sync;
         gm.syncs[0], gm.fups[0], gm.ticks_ignored[0], gm.late_fups);
   endtask
 
+  // Origination anchor. Grandmaster domain 0 originates between relays of
+  // domain 1, so its context is loaded after domain 1's, which was read from
+  // the context RAM, and domain 0's own words there hold unrelated values. At
+  // the first record stamp of domain 0 the context port stalls. The loader
+  // drains within a few cycles of that stamp, because no job holds the
+  // context, and takes the anchor with no context read. In most rounds the
+  // anchor moves to a new line (phase step and new rate) 20 to 60 cycles into
+  // the stall, and the Follow_Ups must still carry the line of the load. In
+  // the other rounds the line moves before the stamp and the new line must be
+  // used.
+  bit gm_reads_checked = 1'b0;
+  longint unsigned gm_stamp_cycle = 0;
+  int unsigned gm_stamps = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ctx_valid && ctx_ready) begin
+      for (int p = 0; p < NP; p++) begin
+        if (ctx.write && ctx.addr == ctx_pd_addr(PORT_W'(p), DOMAIN_W'(0), 2'd2)) begin
+          gm_stamps++;
+          gm_stamp_cycle = cycle;
+        end
+      end
+      for (int w = 0; w < 3; w++) begin
+        if (gm_reads_checked && !ctx.write && ctx.addr == ctx_domain_addr(
+                DOMAIN_W'(0), 2'(w)
+            )) begin
+          fail($sformatf("context word %0d of grandmaster domain 0 read", w));
+        end
+      end
+    end
+  end
+
+  // New line of a domain clock: a phase step of up to 1.5 ms and a new rate
+  function automatic void step_line(input int domain);
+    units_t step;
+    step = units_t'($urandom_range(200000000)) - 100000000;
+    gm.place(domain, gm.line_time(gm.lines[domain][$], to_units(now)) + step, random_rate(300));
+  endfunction
+
+  task automatic test_origin_anchor();
+    int slave1;
+    int unsigned late_rounds;
+    int unsigned early_rounds;
+    int unsigned skipped;
+    late_rounds     = 0;
+    early_rounds    = 0;
+    skipped         = 0;
+    gm.owned[0]     = 1'b1;
+    gm.reanchor_max = 0;
+    set_roles(0, -1, 1 + $urandom_range(5));
+    slave1 = $urandom_range(NP - 1);
+    set_roles(1, slave1, 4);
+    gm.start_clock(0, units_t'({$urandom(), $urandom()}) & 128'hFFFF_FFFF_FFFF, random_rate(300));
+    gm_self[0] = 1'b1;
+    gm_reads_checked = 1'b1;
+    msg.sync_interval_cycles[0] = 6000;
+    for (int round = 0; round < 12; round++) begin
+      bit late;
+      int unsigned stamps;
+      int unsigned fups;
+      longint unsigned moved;
+      logic [15:0] ref_id;
+      relay_round(1, 300);
+      pause_round();
+
+      late   = round % 3 != 2;
+      stamps = gm_stamps;
+      wait_origin(0);
+      ref_id = gm.last_ref[0];
+      fups   = gm.fups[0];
+      moved  = 0;
+      if (!late) begin
+        step_line(0);
+        moved = cycle;
+      end
+      while (gm_stamps == stamps) @(posedge clk);
+
+      // A line placed within a few cycles of the stamp may or may not be loaded
+      if (!late && gm_stamp_cycle < moved + 10) begin
+        skipped++;
+      end else begin
+        gm.pin_line(0, ref_id);
+        if (late) late_rounds++;
+        else early_rounds++;
+      end
+      msg.ctx_stall <= 1'b1;
+      wait_cycles(20 + $urandom_range(40));
+      if (late) begin
+        step_line(0);
+      end
+      wait_cycles(60 + $urandom_range(100));
+      msg.ctx_stall <= 1'b0;
+      for (int c = 0; c < 3000 && gm.fups[0] == fups; c++) @(posedge clk);
+      wait_cycles(400);
+    end
+    msg.sync_interval_cycles[0] = 0;
+    wait_cycles(3000);
+    $display(
+        "origin anchor: %0d Follow_Ups against the line of the load, %0d late and %0d early moves, %0d skipped",
+        gm.pinned_fups, late_rounds, early_rounds, skipped);
+    if (late_rounds < 6 || early_rounds < 2) fail("too few rounds with a pinned line");
+    if (gm.pinned_fups < late_rounds + early_rounds)
+      fail("too few Follow_Ups against a pinned line");
+  endtask
+
   task automatic run_test(input string name);
     $display("test %s", name);
     case (name)
@@ -2095,6 +2200,7 @@ module tb_sync;
       "reload_clear": test_reload_clear();
       "origin": test_origin();
       "origin_edges": test_origin_edges();
+      "origin_anchor": test_origin_anchor();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

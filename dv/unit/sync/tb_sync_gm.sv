@@ -49,6 +49,7 @@ module tb_sync_gm
   int unsigned                     fups                [ND];
   int unsigned                     ticks_ignored       [ND];
   int unsigned                     moved_lines = 0;
+  int unsigned                     pinned_fups = 0;
   int unsigned                     late_fups = 0;
   int unsigned                     open_unreported = 0;
   int unsigned                     open_reported = 0;
@@ -57,6 +58,7 @@ module tb_sync_gm
   tick_t                           tick_expect         [ND]  [$];
   logic            [MAX_PORTS-1:0] cancel_expect       [ND]  [$];
   bit                              origin_ref          [int];
+  int                              pinned_line         [int];
   bit                              cut_off             [int];
   int unsigned                     followed            [int];
   logic            [         15:0] last_ref            [ND];
@@ -122,6 +124,11 @@ module tb_sync_gm
     @(posedge clk);
     anchor_valid[domain] <= 1'b0;
   endtask
+
+  // The Follow_Ups of an origination must use exactly the line current now
+  function automatic void pin_line(input int domain, input logic [15:0] ref_id);
+    pinned_line[ref_key(domain, ref_id)] = lines[domain].size() - 1;
+  endfunction
 
   // Bookkeeping at a gm_self fall: the pair in flight may lose its Follow_Up.
   // A tick of the last few cycles may or may not have been served.
@@ -367,6 +374,29 @@ module tb_sync_gm
              expected_time.frac,
              signed'(expected_rate)
              ));
+      end
+      if (pinned_line.exists(ref_key(domain, req.ref_id))) begin
+        line_t pinned;
+        wc_time_t pinned_time;
+        pinned = history[pinned_line[ref_key(domain, req.ref_id)]];
+        pinned_time = from_units(line_time(pinned, tb_sync.msg.sent[sent_key].egress));
+        pinned_fups++;
+        if (body.origin.sec != pinned_time.sec || body.origin.ns != 32'(pinned_time.ns) ||
+            body.correction != 64'(pinned_time.frac) || body.rate_offset != pinned.rate) begin
+          fail($sformatf(
+               "domain %0d port %0d: origin %0d.%09d + %0d units rate %0d, the line of the load gives %0d.%09d + %0d units rate %0d",
+               domain,
+               port,
+               body.origin.sec,
+               body.origin.ns,
+               body.correction,
+               signed'(body.rate_offset),
+               pinned_time.sec,
+               pinned_time.ns,
+               pinned_time.frac,
+               signed'(pinned.rate)
+               ));
+        end
       end
       if (body.correction[63:16] != '0 || body.origin.ns >= 32'(NS_PER_SEC)) begin
         fail($sformatf(
