@@ -765,6 +765,12 @@ slots and cycles named. Each test fails if its case was not reached.
        falling with an originated Sync sent and not reported, and falling with
        reports taken and their Follow_Ups in the ALU, relay rounds in between,
        a reset during origination
+   * - ``sync_origin_anchor``
+     - a grandmaster domain loaded after a relaying domain, the context port
+       stalled from the first record stamp, the anchor moved to a new line 20
+       to 60 cycles into the stall or before the stamp. Every Follow_Up must
+       carry the line in effect at the load, and no word of the grandmaster
+       domain may be read
 
 Every test starts from random flop contents (two-state random start of
 ``wc_sync``). All tests pass on their listed seeds. Before one-step was added

@@ -427,12 +427,10 @@ A survivor is accepted in one of two ways:
   waived and proved.
 
 Three survivors widen a loop by one pass whose extra pass only writes one
-element past the end of an array, which is dropped, and they are proved. Two
-rows are waived, with their reasons in ``waivers.tsv``: m402 is another such
-loop, in a module that holds a RAM macro, which the proof flow cannot yet keep
-as a black box; m202 changes when the origination anchor is loaded into the
-Sync context and differs only when the anchor changes in the cycle before the
-loader's drain step, which no test reaches.
+element past the end of an array, which is dropped, and they are proved. One
+row is waived, with its reason in ``waivers.tsv``: m402 is another such loop,
+in a module that holds a RAM macro, which the proof flow cannot yet keep as a
+black box.
 
 .. list-table::
    :header-rows: 1

@@ -91,6 +91,13 @@ module wc_sync_context
   assign idle = loader == LD_IDLE;
   assign pair_granted = loader == LD_GRANT;
 
+  // A grandmaster domain takes its anchor in the drain step, with no reads
+  logic            anchor_load;
+  wc_vclk_anchor_t loader_anchor;
+
+  assign anchor_load   = loader == LD_DRAIN && !users && !loader_pair && origin[loader_domain];
+  assign loader_anchor = anchor[loader_domain];
+
   // Context reads
   always_comb begin
     read_want = loader inside {LD_PAIR_READ, LD_READ0, LD_READ1, LD_READ2};
@@ -141,8 +148,7 @@ module wc_sync_context
           context_ready <= 1'b0;
         end
         LD_DRAIN:
-        if (!users && !loader_pair && origin[loader_domain]) begin
-          // A grandmaster domain takes its anchor as it stands, in one cycle
+        if (anchor_load) begin
           loader <= LD_IDLE;
           context_domain <= loader_domain;
           context_gen <= loader_gen;
@@ -201,12 +207,6 @@ module wc_sync_context
   // pairing reloads anyway. Its write then keeps its data when the offer of
   // the Follow_Up is withdrawn while the write waits.
   assign context_tlv = {context_base[W0_TLV_W-TIME_W-1:0], context_ingress};
-
-  logic anchor_load;
-  wc_vclk_anchor_t loader_anchor;
-
-  assign anchor_load   = loader == LD_DRAIN && !users && !loader_pair && origin[loader_domain];
-  assign loader_anchor = anchor[loader_domain];
 
   // Context data, no reset
   always_ff @(posedge clk) begin
