@@ -1,9 +1,10 @@
 // Two-step Sync receive, pairing and relay for every domain. A sequencer takes
 // one received message or timer event a cycle, keeps the pairing state of each
-// domain in flops and requests the relayed Syncs at once. Egress reports and
-// paired Follow_Ups start jobs that run their ALU chains in parallel. The wide
-// per-domain terms of the Follow_Up live in the context RAM and in one loaded
-// context register, which the jobs of one domain share.
+// domain in flops and requests the relayed Syncs at once (wc_sync_control).
+// Egress reports and paired Follow_Ups start jobs that run their ALU chains in
+// parallel (wc_sync_jobs). The wide per-domain terms of the Follow_Up live in
+// the context RAM and in one loaded context register (wc_sync_context), which
+// the jobs of one domain share.
 module wc_sync
   import wc_pkg::*;
   import wc_sync_pkg::*;
