@@ -136,3 +136,45 @@ Signaling frames (:doc:`bmca`).
 
 Interfaces between the units are listed in :doc:`units`, and everything seen at
 the block's own ports and registers in :doc:`interface`.
+
+Flip-flop budget
+----------------
+
+The whole block must stay under 25,000 flip-flops. Each unit has a share, and
+a unit that grows past its share is restructured rather than the budget
+changed. The counts that synthesis gives for each unit are in the README
+beside ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Allocation
+   * - ``wc_port_rx``
+     - 400 per GMII port, 800 per XGMII port (4,800 in all)
+   * - ``wc_port_tx``
+     - 550 per port (5,500 in all)
+   * - ``wc_csr``
+     - 2,500
+   * - ``wc_msg``
+     - 1,800
+   * - ``wc_alu``
+     - 1,500
+   * - ``wc_bmca``
+     - 1,500
+   * - ``wc_tio``
+     - 1,500
+   * - ``wc_sync``
+     - 1,200
+   * - ``wc_rx_dispatch``
+     - 1,000
+   * - ``wc_vclk``
+     - 1,000
+   * - ``wc_pdelay``
+     - 800
+   * - ``wc_servo``
+     - 600
+   * - ``wc_lclk``
+     - 300
+   * - Margin
+     - 1,000
