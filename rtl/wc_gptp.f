@@ -25,6 +25,8 @@ rtl/core/wc_csr_regs.sv
 rtl/core/wc_bmca_path.sv
 rtl/core/wc_bmca_request.sv
 rtl/core/wc_bmca_work.sv
+rtl/core/wc_bmca_announce.sv
+rtl/core/wc_bmca_update.sv
 rtl/core/wc_bmca_seq.sv
 rtl/core/wc_csr.sv
 rtl/core/wc_csr_cnt.sv
@@ -37,6 +39,7 @@ rtl/core/wc_msg_pending.sv
 rtl/core/wc_msg_records.sv
 rtl/core/wc_msg_stream.sv
 rtl/core/wc_msg_timers.sv
+rtl/core/wc_pdelay_ports.sv
 rtl/core/wc_pdelay.sv
 rtl/core/wc_pdelay_alu_port.sv
 rtl/core/wc_pdelay_calc_step.sv

@@ -95,4 +95,47 @@ package wc_bmca_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // System vector of a domain
+  // Waiver: only the identity and the domain's priority fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic wc_bmca_vector_t system_of(input wc_regs_t regs,
+                                                input logic [DOMAIN_W-1:0] domain);
+    wc_bmca_vector_t v;
+    v.root.priority1 = regs.priority1[domain];
+    v.root.clock_class = regs.clock_class[domain];
+    v.root.clock_accuracy = regs.clock_accuracy[domain];
+    v.root.variance = regs.offset_scaled_log_variance[domain];
+    v.root.priority2 = regs.priority2[domain];
+    v.root.gm_identity = regs.clock_identity;
+    v.steps_removed = '0;
+    v.source = '{clock_identity: regs.clock_identity, port_number: 16'd0};
+    v.port_number = '0;
+    return v;
+  endfunction
+
+  // Vector view of a RAM word
+  // Waiver: the vector leaves out the Announce extras and the info state
+  function automatic wc_bmca_vector_t stored_vector(input wc_bmca_entry_t e,
+                                                    input logic [PORT_W-1:0] port);
+    wc_bmca_vector_t v;
+    v.root = e.root;
+    v.steps_removed = e.steps_removed;
+    v.source = e.source;
+    v.port_number = 16'(port) + 16'd1;
+    return v;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Master vector of a port, from the grandmaster root and stepsRemoved
+  function automatic wc_bmca_vector_t master_vector(
+      input wc_bmca_root_t root, input logic [15:0] steps, input logic [63:0] identity,
+      input logic [PORT_W-1:0] port);
+    wc_bmca_vector_t v;
+    v.root = root;
+    v.steps_removed = steps;
+    v.source = '{clock_identity: identity, port_number: 16'(port) + 16'd1};
+    v.port_number = 16'(port) + 16'd1;
+    return v;
+  endfunction
+
 endpackage

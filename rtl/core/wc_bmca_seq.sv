@@ -1,8 +1,8 @@
 // BMCA sequencer. It owns the vector RAM and does one job at a time: an
 // Announce from dispatch, an ageing of received information, a domain update
 // or the preparation of one Announce or Signaling request. A domain update reads
-// the domain's port vectors one per cycle and keeps the best in a register,
-// then reads each port again to set its role and write back its info state.
+// the domain's port vectors one per cycle, then reads each port again to write
+// back its info state, while wc_bmca_update keeps the best vector and the roles.
 module wc_bmca_seq
   import wc_pkg::*;
   import wc_bmca_pkg::*;
@@ -130,120 +130,48 @@ module wc_bmca_seq
   logic   [  DOMAIN_W-1:0] held_domain;
   logic                    held_signaling;
 
-  assign retry_take = tx_valid && tx_ready && tx_retry;
-
-  // Update state
-  // The best vector's portNumber is that of best_port, so it is not stored
-  typedef struct packed {
-    wc_bmca_root_t root;
-    logic [15:0]   steps_removed;
-    wc_port_id_t   source;
-  } best_t;
-
-  best_t                             best_held;
-  wc_bmca_vector_t                   best;
-  logic                              best_self;
-  logic            [PORT_W-1:0]      best_port;
-  logic            [    ND-1:0]      record_valid;
-  logic                              gm_differs;
-  logic            [    NP-1:0][1:0] new_role;
+  assign retry_take  = tx_valid && tx_ready && tx_retry;
 
   // Roles of an update, handed over in the cycle after its end
   assign role_domain = job_domain;
-  assign role_value  = new_role;
 
-  // Received message and its comparison results
+  // Received Announce, its checks and its comparison
+  // Waiver: only the path-trace fields of the body are read here
+  /* verilator lint_off UNUSEDSIGNAL */
   wc_body_announce_t body;
-  wc_bmca_vector_t   message;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic              rx_is_announce;
-  logic              rx_received;
-  logic              rx_same;
-  logic              rx_equal;
-  logic              rx_better;
+  wc_bmca_entry_t    rx_entry;
+  wc_cnt_reason_e    rx_reason;
+  logic              rx_superior;
+  logic              rx_repeated;
   logic              rx_slave;
 
   assign body = wc_body_announce_t'(rx.body);
   assign rx_is_announce = rx.msg_type == MSG_ANNOUNCE;
 
-  always_comb begin
-    message.root = root_of_announce(body);
-    message.steps_removed = body.steps_removed;
-    message.source = rx.source_port_id;
-    message.port_number = 16'(rx.port) + 16'd1;
-  end
-
-  // System vector of a domain
-  function automatic wc_bmca_vector_t system_of(input logic [DOMAIN_W-1:0] domain);
-    wc_bmca_vector_t v;
-    v.root.priority1 = regs.priority1[domain];
-    v.root.clock_class = regs.clock_class[domain];
-    v.root.clock_accuracy = regs.clock_accuracy[domain];
-    v.root.variance = regs.offset_scaled_log_variance[domain];
-    v.root.priority2 = regs.priority2[domain];
-    v.root.gm_identity = regs.clock_identity;
-    v.steps_removed = '0;
-    v.source = '{clock_identity: regs.clock_identity, port_number: 16'd0};
-    v.port_number = '0;
-    return v;
-  endfunction
-
-  // Vector views of the RAM word
-  // Waiver: the vector leaves out the Announce extras and the info state
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic wc_bmca_vector_t stored_vector(input wc_bmca_entry_t e,
-                                                    input logic [PORT_W-1:0] port);
-    wc_bmca_vector_t v;
-    v.root = e.root;
-    v.steps_removed = e.steps_removed;
-    v.source = e.source;
-    v.port_number = 16'(port) + 16'd1;
-    return v;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Master vector of a port, from the grandmaster root and stepsRemoved
-  function automatic wc_bmca_vector_t master_vector(
-      input wc_bmca_root_t root, input logic [15:0] steps, input logic [63:0] identity,
-      input logic [PORT_W-1:0] port);
-    wc_bmca_vector_t v;
-    v.root = root;
-    v.steps_removed = steps;
-    v.source = '{clock_identity: identity, port_number: 16'(port) + 16'd1};
-    v.port_number = 16'(port) + 16'd1;
-    return v;
-  endfunction
-
-  wc_bmca_entry_t rx_entry;
-
-  always_comb begin
-    rx_entry = '0;
-    rx_entry.info = INFO_RECEIVED;
-    rx_entry.flags = rx.flags;
-    rx_entry.time_source = body.time_source;
-    rx_entry.utc_offset = body.current_utc_offset;
-    rx_entry.source = rx.source_port_id;
-    rx_entry.steps_removed = body.steps_removed;
-    rx_entry.root = message.root;
-  end
-
-  // Announce checks, in order
-  logic           rx_own;
-  logic           rx_loop;
-  logic           rx_steps;
-  logic           rx_incapable;
-  wc_cnt_reason_e rx_reason;
-
-  always_comb begin
-    rx_own = rx.source_port_id.clock_identity == regs.clock_identity;
-    rx_loop = body.path_loop;
-    rx_steps = body.steps_removed >= 16'd255;
-    rx_incapable = !capable[rx.domain][rx.port];
-    if (rx_own) rx_reason = RSN_OWN;
-    else if (rx_loop) rx_reason = RSN_LOOP;
-    else if (rx_steps) rx_reason = RSN_STEPS_REMOVED;
-    else if (rx_incapable) rx_reason = RSN_NOT_CAPABLE;
-    else rx_reason = RSN_NONE;
-  end
+  wc_bmca_announce #(
+      .CFG     (CFG),
+      .rx_msg_t(rx_msg_t)
+  ) u_announce (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .regs       (regs),
+      .rx         (rx),
+      .entry      (entry),
+      .capable    (capable),
+      .slave_valid(slave_valid),
+      .slave_port (slave_port),
+      .domain     (job_domain),
+      .port       (job_port),
+      .entry_step (state == S_RX_ENTRY),
+      .master_step(state == S_RX_MASTER),
+      .rx_entry   (rx_entry),
+      .rx_reason  (rx_reason),
+      .rx_superior(rx_superior),
+      .rx_repeated(rx_repeated),
+      .rx_slave   (rx_slave)
+  );
 
   // Work selection in the idle state
   logic                pick_age;
@@ -314,54 +242,46 @@ module wc_bmca_seq
     end
   end
 
-  always_comb begin
-    best.root = best_held.root;
-    best.steps_removed = best_held.steps_removed;
-    best.source = best_held.source;
-    best.port_number = best_self ? 16'd0 : 16'(best_port) + 16'd1;
-  end
+  // Role update of a domain
+  logic                 update_start;
+  logic          [63:0] gm_identity;
+  wc_bmca_info_e        sweep_info;
 
-  // Update: candidate of the selection sweep and role of the role sweep
-  wc_bmca_vector_t        candidate;
-  logic                   candidate_ok;
-  wc_bmca_vector_t        port_vector;
-  wc_bmca_vector_t        port_master;
-  logic            [15:0] gm_steps;
+  assign update_start = state == S_IDLE && !(rx_valid && rx_is_announce) && !undo_pending &&
+      !pick_sync_age && !pick_age && pick_update;
 
-  always_comb begin
-    candidate = stored_vector(entry, sweep - 1'b1);
-    candidate.steps_removed = entry.steps_removed + 16'd1;
-    candidate_ok = entry.info == INFO_RECEIVED && capable[job_domain][sweep-1'b1] &&
-        candidate < best;
-    gm_steps = best_self ? 16'd0 : best.steps_removed;
-    port_vector = stored_vector(entry, sweep);
-    port_master = master_vector(best.root, gm_steps, regs.clock_identity, sweep);
-  end
-
-  logic [1:0]    sweep_role;
-  wc_bmca_info_e sweep_info;
-
-  always_comb begin
-    sweep_info = INFO_MINE;
-    sweep_role = ROLE_MASTER;
-    if (!capable[job_domain][sweep]) begin
-      sweep_role = ROLE_DISABLED;
-      sweep_info = INFO_DISABLED;
-    end else if (!best_self && sweep == best_port) begin
-      sweep_role = ROLE_SLAVE;
-      sweep_info = entry.info;
-    end else if (entry.info == INFO_RECEIVED && port_vector < port_master) begin
-      sweep_role = ROLE_PASSIVE;
-      sweep_info = INFO_RECEIVED;
-    end
-  end
+  wc_bmca_update #(
+      .CFG(CFG)
+  ) u_update (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs              (regs),
+      .capable           (capable),
+      .forget            (forget),
+      .entry             (entry),
+      .record            (ram_rdata[63:0]),
+      .domain            (job_domain),
+      .sweep             (sweep),
+      .start             (update_start),
+      .start_domain      (update_domain),
+      .select            (state == S_SELECT),
+      .record_read       (state == S_RECORD),
+      .role_write        (state == S_ROLE_WRITE),
+      .finish            (state == S_END),
+      .gm_identity       (gm_identity),
+      .sweep_info        (sweep_info),
+      .role_commit       (role_commit),
+      .role_value        (role_value),
+      .slave_valid       (slave_valid),
+      .slave_port        (slave_port),
+      .gm_change         (gm_change),
+      .slave_event       (slave_event),
+      .slave_event_domain(slave_event_domain),
+      .slave_event_self  (slave_event_self)
+  );
 
   // Outcome of an Announce in the decide state
-  logic rx_superior;
-  logic rx_repeated;
   logic rx_resources;
-  assign rx_repeated  = rx_received && rx_same && rx_equal;
-  assign rx_superior  = rx_received && rx_same ? !rx_equal : rx_better;
   assign rx_resources = !evt_valid && (!restart_valid || !(rx_superior || rx_repeated));
 
   // Direct outcomes in the idle state: discards and external configuration
@@ -466,7 +386,7 @@ module wc_bmca_seq
         ram_en = 1'b1;
         ram_we = 1'b1;
         ram_addr = vec_addr(job_domain, VEC_GM_RECORD);
-        ram_wdata = 256'(best_self ? regs.clock_identity : best.root.gm_identity);
+        ram_wdata = 256'(gm_identity);
       end
       S_ROLE_READ: begin
         ram_en   = 1'b1;
@@ -540,24 +460,6 @@ module wc_bmca_seq
       job_port <= '0;
       job_signaling <= 1'b0;
       sweep <= '0;
-      best_held <= '0;
-      best_self <= 1'b1;
-      best_port <= '0;
-      gm_differs <= 1'b0;
-      new_role <= '0;
-      rx_received <= 1'b0;
-      rx_same <= 1'b0;
-      rx_equal <= 1'b0;
-      rx_better <= 1'b0;
-      rx_slave <= 1'b0;
-      role_commit <= 1'b0;
-      slave_valid <= '0;
-      slave_port <= '0;
-      record_valid <= '0;
-      gm_change <= '0;
-      slave_event <= 1'b0;
-      slave_event_domain <= '0;
-      slave_event_self <= 1'b0;
       refresh_valid <= 1'b0;
       refresh <= '0;
       restart_valid <= 1'b0;
@@ -566,10 +468,7 @@ module wc_bmca_seq
       evt <= '0;
       undo_pending <= 1'b0;
     end else begin
-      gm_change <= '0;
-      slave_event <= 1'b0;
       refresh_valid <= 1'b0;
-      role_commit <= 1'b0;
       if (restart_valid && restart_ready) restart_valid <= 1'b0;
       if (evt_valid && evt_ready) evt_valid <= 1'b0;
       if (retry_take) undo_pending <= 1'b1;
@@ -616,13 +515,10 @@ module wc_bmca_seq
             job_domain <= age_domain;
             job_port   <= age_port;
             if (!evt_valid) state <= S_AGE;
-          end else if (!(rx_valid && rx_is_announce) && pick_update) begin
+          end else if (update_start) begin
             state <= S_SELECT;
             job_domain <= update_domain;
             sweep <= PORT_W'(1);
-            best_held <= best_t'(system_of(update_domain) >> 16);
-            best_self <= 1'b1;
-            best_port <= '0;
           end else if (!(rx_valid && rx_is_announce) && !tx_valid &&
                        (pick_announce || pick_signaling)) begin
             job_domain <= pick_domain;
@@ -633,32 +529,12 @@ module wc_bmca_seq
         end
 
         S_RX_ENTRY: begin
-          rx_received <= entry.info == INFO_RECEIVED;
-          rx_same <= entry.source == message.source;
-          rx_equal <= entry.root == message.root && entry.steps_removed == message.steps_removed &&
-              entry.utc_offset == rx_entry.utc_offset &&
-              entry.time_source == rx_entry.time_source && entry.flags == rx_entry.flags;
-          rx_slave <= slave_valid[job_domain] && slave_port[job_domain] == job_port;
-          if (entry.info == INFO_RECEIVED) begin
-            rx_better <= message < stored_vector(entry, job_port);
-            state <= S_RX_DECIDE;
-          end else if (slave_valid[job_domain]) begin
-            state <= S_RX_MASTER;
-          end else begin
-            rx_better <= message < master_vector(
-                system_of(job_domain).root, 16'd0, regs.clock_identity, job_port
-            );
-            state <= S_RX_DECIDE;
-          end
+          if (entry.info != INFO_RECEIVED && slave_valid[job_domain]) state <= S_RX_MASTER;
+          else state <= S_RX_DECIDE;
           if (!rx_valid) state <= S_IDLE;
         end
 
-        S_RX_MASTER: begin
-          rx_better <= message < master_vector(
-              entry.root, entry.steps_removed + 16'd1, regs.clock_identity, job_port
-          );
-          state <= rx_valid ? S_RX_DECIDE : S_IDLE;
-        end
+        S_RX_MASTER: state <= rx_valid ? S_RX_DECIDE : S_IDLE;
 
         S_RX_DECIDE: begin
           if (!rx_valid) begin
@@ -703,11 +579,6 @@ module wc_bmca_seq
         S_SYNC_AGE: state <= S_IDLE;
 
         S_SELECT: begin
-          if (candidate_ok) begin
-            best_held <= best_t'(candidate >> 16);
-            best_self <= 1'b0;
-            best_port <= sweep - 1'b1;
-          end
           if (32'(sweep) == NP) begin
             state <= S_RECORD;
           end else begin
@@ -716,8 +587,6 @@ module wc_bmca_seq
         end
 
         S_RECORD: begin
-          gm_differs <= ram_rdata[63:0] != (best_self ? regs.clock_identity :
-                                             best.root.gm_identity);
           state <= S_ROLE_READ;
           sweep <= '0;
         end
@@ -725,7 +594,6 @@ module wc_bmca_seq
         S_ROLE_READ: state <= S_ROLE_WRITE;
 
         S_ROLE_WRITE: begin
-          new_role[sweep] <= sweep_role;
           if (32'(sweep) == NP - 1) begin
             state <= S_END;
           end else begin
@@ -734,25 +602,7 @@ module wc_bmca_seq
           end
         end
 
-        S_END: begin
-          logic changed;
-          state <= S_IDLE;
-          role_commit <= 1'b1;
-          slave_valid[job_domain] <= !best_self;
-          slave_port[job_domain] <= best_self ? '0 : best_port;
-          changed = best_self != !slave_valid[job_domain] ||
-              (!best_self && best_port != slave_port[job_domain]);
-          record_valid[job_domain] <= regs.domain_enable[job_domain];
-          if (record_valid[job_domain] && regs.domain_enable[job_domain] &&
-              (changed || (!best_self && gm_differs))) begin
-            gm_change[job_domain] <= 1'b1;
-          end
-          if (changed) begin
-            slave_event <= 1'b1;
-            slave_event_domain <= job_domain;
-            slave_event_self <= best_self;
-          end
-        end
+        S_END: state <= S_IDLE;
 
         S_TX_SEQ: state <= tx_start_complete ? S_IDLE : S_TX_SLAVE;
 
@@ -767,14 +617,6 @@ module wc_bmca_seq
 
         default: state <= S_IDLE;
       endcase
-
-      // A domain that changes mode starts again without a slave port
-      for (int d = 0; d < ND; d++) begin
-        if (forget[d]) begin
-          slave_valid[d]  <= 1'b0;
-          record_valid[d] <= 1'b0;
-        end
-      end
     end
   end
 
@@ -796,13 +638,6 @@ module wc_bmca_seq
   ));
   a_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rx_ready |-> rx_valid && rx_is_announce);
-  a_slave_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == S_END && !best_self |-> 32'(best_port) < NP);
-  a_commit_slave :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      role_commit && slave_valid[role_domain] |->
-      role_value[slave_port[role_domain]] inside {ROLE_SLAVE, ROLE_DISABLED});
   // verilator lint_on SYNCASYNCNET
 `endif
 

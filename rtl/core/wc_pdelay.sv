@@ -75,29 +75,10 @@ module wc_pdelay
 );
 
   // Per-port state
-  xstate_e xstate[NP];
-  logic as_capable_q[NP];
-  logic bank[NP];
-  logic window_valid[NP];
-  logic rate_valid[NP];
-  logic request_parity[NP];
-  logic responder_waiting[NP];
-  logic tick_pending[NP];
-  logic init_pending[NP];
-  logic cont_pending[NP];
-  cont_e cont_step[NP];
   logic fence[NP];
-  logic port_up_q[NP];
-  logic port_fall[NP];
   logic fence_any;
-
-  always_comb begin
-    fence_any = 1'b0;
-    for (int p = 0; p < NP; p++) begin
-      port_fall[p] = port_up_q[p] && !port_up[p];
-      fence_any |= fence[p];
-    end
-  end
+  logic bank[NP];
+  logic as_capable_q[NP];
 
   // RAM and its arbitration
   logic ram_en;
@@ -274,98 +255,58 @@ module wc_pdelay
   logic job_flag;
   logic [32:0] rate_q;
 
-  // Job selection
+  // Job selection and the state of the job's port
   logic cont_any;
   logic init_any;
   logic tick_any;
   logic [PORT_W-1:0] cont_port;
   logic [PORT_W-1:0] init_port;
   logic [PORT_W-1:0] tick_port;
-  logic tick_ready[NP];
-
-  always_comb begin
-    cont_any  = 1'b0;
-    init_any  = 1'b0;
-    tick_any  = 1'b0;
-    cont_port = '0;
-    init_port = '0;
-    tick_port = '0;
-    for (int p = NP - 1; p >= 0; p--) begin
-      tick_ready[p] = tick_pending[p] && port_up[p] && !init_pending[p] && !fence[p] &&
-          xstate[p] != X_CALC;
-      if (cont_pending[p]) begin
-        cont_any  = 1'b1;
-        cont_port = PORT_W'(p);
-      end
-      if (init_pending[p]) begin
-        init_any  = 1'b1;
-        init_port = PORT_W'(p);
-      end
-      if (tick_ready[p]) begin
-        tick_any  = 1'b1;
-        tick_port = PORT_W'(p);
-      end
-    end
-  end
-
-  // Per-port values of the job's port
-  xstate_e jx;
-  logic j_bank;
-  logic j_window;
-  logic j_rate_valid;
-  logic j_parity;
-  logic j_waiting;
+  cont_e j_cont;
   logic j_up;
   logic j_fall;
-  cont_e j_cont;
-  logic [31:0] j_ingress;
-  logic [31:0] j_egress;
+  logic take_cont;
+  logic take_init;
+  logic take_tick;
 
-  always_comb begin
-    jx = X_IDLE;
-    j_bank = 1'b0;
-    j_window = 1'b0;
-    j_rate_valid = 1'b0;
-    j_parity = 1'b0;
-    j_waiting = 1'b0;
-    j_up = 1'b0;
-    j_fall = 1'b0;
-    j_cont = C_START;
-    j_ingress = '0;
-    j_egress = '0;
-    for (int p = 0; p < NP; p++) begin
-      if (job_port == PORT_W'(p)) begin
-        jx = xstate[p];
-        j_bank = bank[p];
-        j_window = window_valid[p];
-        j_rate_valid = rate_valid[p];
-        j_parity = request_parity[p];
-        j_waiting = responder_waiting[p];
-        j_up = port_up[p];
-        j_fall = port_fall[p];
-        j_ingress = regs.ingress_latency[p];
-        j_egress = regs.egress_latency[p];
-      end
-      if (cont_port == PORT_W'(p)) j_cont = cont_step[p];
-    end
-  end
-
-  // Step of the current job
-  always_comb begin
-    job.op = job_op;
-    job.step = job_step;
-    job.port = job_port;
-    job.state = jx;
-    job.bank = j_bank;
-    job.window = j_window;
-    job.rate_valid = j_rate_valid;
-    job.parity = j_parity;
-    job.waiting = j_waiting;
-    job.flag = job_flag;
-    job.rate_q = rate_q;
-    job.ingress_latency = j_ingress;
-    job.egress_latency = j_egress;
-  end
+  wc_pdelay_ports #(
+      .CFG(CFG)
+  ) u_ports (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .tmr_valid(tmr_valid),
+      .tmr(tmr),
+      .port_up(port_up),
+      .job_op(job_op),
+      .job_port(job_port),
+      .job_step(job_step),
+      .job_flag(job_flag),
+      .rate_q(rate_q),
+      .fx(fx),
+      .job(job),
+      .job_up(j_up),
+      .job_fall(j_fall),
+      .cont_any(cont_any),
+      .init_any(init_any),
+      .tick_any(tick_any),
+      .cont_port(cont_port),
+      .init_port(init_port),
+      .tick_port(tick_port),
+      .cont_next(j_cont),
+      .take_cont(take_cont),
+      .take_init(take_init),
+      .take_tick(take_tick),
+      .alu_idle(alu_idle),
+      .rsp_cont(rsp_cont),
+      .rsp_port(rsp_port),
+      .rsp_cont_step(rsp_cont_step),
+      .fence(fence),
+      .fence_any(fence_any),
+      .bank(bank),
+      .as_capable(as_capable_q),
+      .irq_set(irq_set)
+  );
 
   wc_pdelay_msg_step #(
       .rx_msg_t(rx_msg_t),
@@ -457,16 +398,12 @@ module wc_pdelay
       .rsp_tx_release(rsp_tx_release)
   );
 
-
   // Next job, by priority: computation, port initialization, report, message, tick
   logic seq_run;
   op_e start_op;
   logic [PORT_W-1:0] start_port;
   logic rpt_startable;
   logic rx_startable;
-  logic take_cont;
-  logic take_init;
-  logic take_tick;
 
   always_comb begin
     rpt_startable = rpt_valid && (rpt.kind != TXK_PDELAY_RESP || tx_free);
@@ -560,7 +497,7 @@ module wc_pdelay
         txr_reserved <= fx.tx_reserve;
         txr_port <= job_port;
         txr_kind <= fx.tx_kind;
-        txr_parity <= !j_parity;
+        txr_parity <= !job.parity;
         txr_body <= fx.tx_body;
       end
       if (rsp_tx_release) txr_reserved <= 1'b0;
@@ -570,99 +507,6 @@ module wc_pdelay
         txr_body.timestamp.sec <= alu_rsp.result[93:46];
         txr_body.timestamp.ns <= {2'b00, alu_rsp.result[45:16]};
         txr_body.correction_frac <= alu_rsp.result[15:0];
-      end
-    end
-  end
-
-  // Per-port state
-  logic as_capable_d[NP];
-  logic as_capable_change;
-
-  always_comb begin
-    as_capable_change = 1'b0;
-    for (int p = 0; p < NP; p++) begin
-      as_capable_d[p] = as_capable_q[p];
-      if (fx.set_as_capable && job_port == PORT_W'(p)) as_capable_d[p] = fx.new_as_capable;
-      if (port_fall[p] || !port_up[p]) as_capable_d[p] = 1'b0;
-      as_capable_change |= as_capable_d[p] != as_capable_q[p];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int p = 0; p < NP; p++) begin
-        xstate[p] <= X_IDLE;
-        as_capable_q[p] <= 1'b0;
-        bank[p] <= 1'b0;
-        window_valid[p] <= 1'b0;
-        rate_valid[p] <= 1'b0;
-        request_parity[p] <= 1'b0;
-        responder_waiting[p] <= 1'b0;
-        tick_pending[p] <= 1'b0;
-        init_pending[p] <= 1'b1;
-        cont_pending[p] <= 1'b0;
-        cont_step[p] <= C_START;
-        fence[p] <= 1'b0;
-        port_up_q[p] <= 1'b0;
-      end
-      irq_set <= '0;
-    end else begin
-      irq_set <= '0;
-      irq_set[IRQ_AS_CAPABLE] <= as_capable_change;
-      irq_set[IRQ_PDELAY_MULTIPLE] <= fx.stop_pulse;
-
-      for (int p = 0; p < NP; p++) begin
-        logic mine;
-        mine = job_port == PORT_W'(p);
-        port_up_q[p] <= port_up[p];
-        as_capable_q[p] <= as_capable_d[p];
-
-        if (tmr_valid && tmr.kind == TMR_PDELAY_TX && tmr.port == PORT_W'(p) && port_up[p])
-          tick_pending[p] <= 1'b1;
-        if (take_tick && tick_port == PORT_W'(p)) tick_pending[p] <= 1'b0;
-        if (take_init && init_port == PORT_W'(p)) init_pending[p] <= 1'b0;
-
-        if (take_cont && cont_port == PORT_W'(p)) cont_pending[p] <= 1'b0;
-        if (rsp_cont && rsp_port == PORT_W'(p)) begin
-          cont_pending[p] <= 1'b1;
-          cont_step[p] <= rsp_cont_step;
-        end
-
-        if (mine) begin
-          if (fx.set_xstate) xstate[p] <= fx.new_xstate;
-          if (fx.clear_window) window_valid[p] <= 1'b0;
-          if (fx.commit_window) begin
-            window_valid[p] <= 1'b1;
-            bank[p] <= !bank[p];
-          end
-          if (fx.set_rate_valid) rate_valid[p] <= fx.new_rate_valid;
-          if (fx.toggle_parity) request_parity[p] <= !request_parity[p];
-          if (fx.set_waiting) responder_waiting[p] <= fx.new_waiting;
-          if (fx.init_done) begin
-            xstate[p] <= X_IDLE;
-            rate_valid[p] <= 1'b0;
-            window_valid[p] <= 1'b0;
-            responder_waiting[p] <= 1'b0;
-          end
-          if (fx.abort_port) begin
-            cont_pending[p] <= 1'b0;
-            window_valid[p] <= 1'b0;
-          end
-        end
-
-        if (alu_idle) fence[p] <= 1'b0;
-        if (mine && fx.abort_port) fence[p] <= 1'b1;
-
-        if (port_fall[p]) begin
-          xstate[p] <= X_IDLE;
-          window_valid[p] <= 1'b0;
-          rate_valid[p] <= 1'b0;
-          responder_waiting[p] <= 1'b0;
-          tick_pending[p] <= 1'b0;
-          init_pending[p] <= 1'b1;
-          cont_pending[p] <= 1'b0;
-          fence[p] <= 1'b1;
-        end
       end
     end
   end
@@ -700,15 +544,6 @@ module wc_pdelay
   a_resp_has_reservation :
   assert property (@(posedge clk) disable iff (!rst_n)
       alu_rsp_valid && alu_rsp.tag[3:0] == S_RESP |-> txr_reserved);
-
-  for (genvar p = 0; p < NP; p++) begin : g_port_assert
-    a_down_not_capable :
-    assert property (@(posedge clk) disable iff (!rst_n) !port_up[p] |=> !as_capable[p]);
-
-    a_no_chain_when_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        cont_pending[p] |-> xstate[p] == X_CALC || fence[p]);
-  end
 `endif
 
 endmodule

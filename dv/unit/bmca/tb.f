@@ -10,6 +10,8 @@ rtl/common/wc_hs_reg.sv
 rtl/core/wc_bmca_pkg.sv
 rtl/core/wc_bmca_request.sv
 rtl/core/wc_bmca_work.sv
+rtl/core/wc_bmca_announce.sv
+rtl/core/wc_bmca_update.sv
 rtl/core/wc_bmca_seq.sv
 rtl/core/wc_bmca_path.sv
 rtl/core/wc_bmca.sv

@@ -12,5 +12,6 @@ rtl/core/wc_pdelay_alu_port.sv
 rtl/core/wc_pdelay_lookup.sv
 rtl/core/wc_pdelay_msg_step.sv
 rtl/core/wc_pdelay_calc_step.sv
+rtl/core/wc_pdelay_ports.sv
 rtl/core/wc_pdelay.sv
 dv/unit/pdelay/tb_pdelay.sv
