@@ -551,8 +551,8 @@ loaded machine.
 Six mutant rows of the servo were run. Five were killed (m33, m34, m400, m401
 and m403). m402 survives: it widens the loop over the pending flags to
 ``d <= ND``, and the extra pass only writes a flag outside the array, which
-the simulator drops, so no port can change. It is not waived, because the
-mutant table's two waivers are already taken.
+the simulator drops, so no port can change. It is proved equivalent to the
+unmutated ``wc_servo_intake``, with the RAM macro kept as a black box.
 
 Flip-flops
 ----------

@@ -426,13 +426,13 @@ A survivor is accepted in one of two ways:
   and no proof. At most two rows may be waived, and a row may not be both
   waived and proved.
 
-Three survivors widen a loop by one pass whose extra pass only writes one
-element past the end of an array, which is dropped, and they are proved. Two
-rows are waived, with their reasons in ``waivers.tsv``: m402 is another such
-loop, in a module that holds a RAM macro, which the proof flow cannot yet keep
-as a black box; m202 changes when the origination anchor is loaded into the
-Sync context and differs only when the anchor changes in the cycle before the
-loader's drain step, which no test reaches.
+Four survivors widen a loop by one pass whose extra pass only writes one
+element past the end of an array, which is dropped, and they are proved. A
+RAM macro in the proved module is kept as a black box in both designs and
+compared at its pins. One row is waived, with its reason in ``waivers.tsv``:
+m202 changes when the origination anchor is loaded into the Sync context and
+differs only when the anchor changes in the cycle before the loader's drain
+step, which no test reaches.
 
 .. list-table::
    :header-rows: 1
@@ -460,9 +460,15 @@ loader's drain step, which no test reaches.
      - equal in every cycle after a reset of two clock edges, with no bound on
        the depth
      - 14 to 15 s
+   * - m402
+     - loop over the pending flags in ``wc_servo_intake.sv``
+     - ``wc_servo_intake``, its RAM macro compared at its pins
+     - equal in every cycle after a reset of two clock edges, with no bound on
+       the depth
+     - 3 s (one run)
 
-The run times are the range over three runs each on a loaded machine, and
-include the synthesis of the mutated module, so the three proofs add about a
-minute to ``make mutants``. A row that is killed is not proved, so its proof
+The run times are the range over the runs made on a loaded machine, and
+include the synthesis of the mutated module, so the four proofs add one to
+two minutes to ``make mutants``. A row that is killed is not proved, so its proof
 costs nothing then.
 

@@ -29,6 +29,8 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 PROOFS = ROOT / "dv/mutants/proofs.tsv"
 PROOF_SECONDS = 300
+# RAM macros are kept as black boxes in a proof and compared at their pins
+MACROS = "rtl/macro_models.f"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 SEED_TEXT = "whitecap-mutants"
 
@@ -158,7 +160,8 @@ def prove(row, proof):
                str(ROOT), str(copy)] + proof["files"].split()
     # The proof runs in a session of its own, so a time-out ends its children too
     process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                               env={**os.environ, "EQUIV_WALL": str(PROOF_SECONDS)}, start_new_session=True)
+                               env={**os.environ, "EQUIV_WALL": str(PROOF_SECONDS), "EQUIV_MACROS": MACROS},
+                               start_new_session=True)
     try:
         output, _ = process.communicate(timeout=PROOF_SECONDS + 180)
     except subprocess.TimeoutExpired:
