@@ -22,13 +22,16 @@ package wc_tio_pkg;
     return {value.sec[1:0], value.ns, value.frac[15:8]};
   endfunction
 
-  // True when now has reached the loaded time
+  // True when now has reached the loaded time. A loaded time up to 2^30 ns
+  // ahead can lie two seconds fields on, so a difference of two is decided by
+  // the rest of the key: ahead when that is below now's, else a time past.
   function automatic logic key_due(input key_t loaded, input key_t now_key);
     logic [1:0] seconds_ahead;
     seconds_ahead = loaded[KEY_W-1-:2] - now_key[KEY_W-1-:2];
     unique case (seconds_ahead)
       2'd0: return loaded[KEY_W-3:0] <= now_key[KEY_W-3:0];
       2'd1: return 1'b0;
+      2'd2: return loaded[KEY_W-3:0] >= now_key[KEY_W-3:0];
       default: return 1'b1;
     endcase
   endfunction
