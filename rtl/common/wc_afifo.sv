@@ -132,23 +132,40 @@ module wc_afifo
     else $fatal(1, "wc_afifo DEPTH must be a power of two");
   end
 
-  // Previous pointers kept by hand, as $past is not sampled while disabled
+  // Checks run while both reset inputs are high. From a random start a
+  // reset input can be low with no falling edge, and a side reset then keeps
+  // its start level until the first edge of its clock, so the side reset
+  // alone does not disable them.
+  logic wr_check;
+  logic rd_check;
+  assign wr_check = wr_side_rst_n && wr_rst_n && rd_rst_n;
+  assign rd_check = rd_side_rst_n && wr_rst_n && rd_rst_n;
+
+  // Previous pointers kept by hand, as $past is not sampled while disabled.
+  // They are reset with their pointers, so the two agree after any reset.
   ptr_t wr_gray_before;
   ptr_t rd_gray_before;
 
-  always_ff @(posedge wr_clk) wr_gray_before <= wr_gray;
-  always_ff @(posedge rd_clk) rd_gray_before <= rd_gray;
+  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) wr_gray_before <= '0;
+    else wr_gray_before <= wr_gray;
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) rd_gray_before <= '0;
+    else rd_gray_before <= rd_gray;
+  end
 
   a_occupancy :
-  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) used_at_wr <= ptr_t'(DEPTH));
+  assert property (@(posedge wr_clk) disable iff (!wr_check) used_at_wr <= ptr_t'(DEPTH));
   a_no_push_full :
-  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) push |-> !full);
+  assert property (@(posedge wr_clk) disable iff (!wr_check) push |-> !full);
   a_wr_gray_step :
-  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) $countones(
+  assert property (@(posedge wr_clk) disable iff (!wr_check) $countones(
       wr_gray ^ wr_gray_before
   ) <= 1);
   a_rd_gray_step :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) $countones(
+  assert property (@(posedge rd_clk) disable iff (!rd_check) $countones(
       rd_gray ^ rd_gray_before
   ) <= 1);
   a_no_accept_peer_down :
@@ -156,7 +173,7 @@ module wc_afifo
   a_no_valid_peer_down :
   assert property (@(posedge rd_clk) !rd_peer_up |-> !rd_valid);
   a_rd_hold :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!rd_check)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_data
   ));

@@ -117,14 +117,21 @@ module wc_hs_reg #(
   endgenerate
 
 `ifndef SYNTHESIS
+  // Checks also pause while the joint reset input is low, because from a
+  // random start a side reset keeps its start level until its first clock edge
+  logic src_check;
+  logic dst_check;
+  assign src_check = src_side_rst_n && both_rst_n;
+  assign dst_check = dst_side_rst_n && both_rst_n;
+
   a_src_holds :
-  assert property (@(posedge src_clk) disable iff (!src_side_rst_n) busy |-> src_valid && $stable(
+  assert property (@(posedge src_clk) disable iff (!src_check) busy |-> src_valid && $stable(
       src_data
   ));
   a_ready_only_busy :
-  assert property (@(posedge src_clk) disable iff (!src_side_rst_n) src_ready |-> busy);
+  assert property (@(posedge src_clk) disable iff (!src_check) src_ready |-> busy);
   a_dst_pulse :
-  assert property (@(posedge dst_clk) disable iff (!dst_side_rst_n) dst_valid |=> !dst_valid);
+  assert property (@(posedge dst_clk) disable iff (!dst_check) dst_valid |=> !dst_valid);
 `endif
 
 endmodule
