@@ -1146,6 +1146,34 @@ module tb_tio #(
         require_rises(1, 3'b111);
       end
 
+      // A period just under 2^30 ns from a rise late in the LocalClock second:
+      // the next rising edge is loaded two seconds fields ahead of now
+      "long_period": begin
+        @(negedge clk);
+        load_valid = 1'b1;
+        load_time = '{
+            sec: 48'd200 + 48'($urandom % 50),
+            ns: 30'd950_000_000 + 30'($urandom % 1_000_000),
+            frac: 16'($urandom)
+        };
+        @(negedge clk);
+        load_valid = 1'b0;
+        run(4);
+        place_second(0, 20_000, 0, 1000);
+        set_output(0, 1, domain_ns(0) + 40_000, 1_073_741_823, 100);
+        set_output(0, 2, domain_ns(0) + 50_000, 1_073_741_823, 20_000);
+        set_enable(0, 3'b110);
+        run_ns(120_000);
+        if (now.ns < 30'd950_000_000) begin
+          $error("rises not late in the second, now %0d.%09d", now.sec, now.ns);
+          errors++;
+        end
+        if (checked_rises[0][1] < 1 || checked_rises[0][2] < 1) begin
+          $error("long-period edges not seen: %0d %0d", checked_rises[0][1], checked_rises[0][2]);
+          errors++;
+        end
+      end
+
       default: begin
         $error("unknown test %s", test);
         errors++;
