@@ -208,12 +208,12 @@ Open items that are not test failures:
 - `wc_sync.sv` (674 lines, about 350 of them ports and connections) and
   `wc_sync_jobs.sv` (628 lines) are past the 600-line guide for one module.
 - The chain and network testbenches do not yet run to the end under
-  Verilator, so the coverage figures above leave them out. Under Verilator
-  the random-state runs `sys_regs_randinit`, `sys_axil_randinit` and
-  `e2e_randinit` stop at the Gray-step assertions of `wc_afifo_fill` in the
-  time step of a reset change, before any clock edge, and `tio_corners` and
-  `tio_time_bus` fail; all of them pass in the project's simulator, and the
-  cause is not yet found.
+  Verilator, so the coverage figures above leave them out. `tio_time_bus`
+  fails under Verilator only, because its checker reads the combinational
+  time bus at the same falling edge at which the test changes the bus's
+  inputs, a race in the testbench. `e2e_randinit` has not been run
+  under Verilator since the clock-crossing checks were made to hold off
+  while a reset input is low.
 - Of the network tests only `net_lock2` has a form in `make test`. The BMCA,
   servo, time I/O and origination runs take 800 to 1,500 CPU seconds each and
   run in `make test-net` only.
