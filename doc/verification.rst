@@ -465,7 +465,7 @@ step, which no test reaches.
      - ``wc_servo_intake``, its RAM macro compared at its pins
      - equal in every cycle after a reset of two clock edges, with no bound on
        the depth
-     - 3 s (one run)
+     - 3 s in each of two runs
 
 The run times are the range over the runs made on a loaded machine, and
 include the synthesis of the mutated module, so the four proofs add one to
