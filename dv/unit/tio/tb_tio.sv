@@ -370,8 +370,9 @@ module tb_tio #(
     end
   end
 
-  // Time bus
-  always @(negedge clk) begin
+  // Time bus. The bus is combinational and the tasks change its inputs at the falling edge,
+  // so it is checked at the rising edge, where the inputs have been steady for half a cycle.
+  always @(posedge clk) begin
     if (rst_n && checking) begin
       int sel;
       bit expected;
