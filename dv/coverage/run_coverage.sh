@@ -15,6 +15,11 @@ export RUN_TIMEOUT=${RUN_TIMEOUT:-900}
 # several megabytes. On the largest (rx_dispatch) gcc took about 440 s of CPU
 # at plain -O1 and about 310 s without inlining and points-to analysis.
 compile_opt="-O1 -fno-inline -fno-tree-pta"
+
+# The chain and network testbenches run for many CPU minutes, so their model is
+# built at -O2. Only their one large coroutine keeps the cheap options (large_files.mk).
+top_compile_opt="-O2"
+export TOP_RUN_TIMEOUT=${TOP_RUN_TIMEOUT:-3600}
 verilate_options=(--cc --exe --main --timing --assert --coverage-line
   --x-assign unique --x-initial unique -Wno-fatal
   dv/coverage/coverage.vlt --prefix Vtb -o sim)
@@ -52,6 +57,11 @@ source_bytes() {
   done <"$1"
 }
 
+top_level() {
+  [[ $1 == dv/top/* || $1 == dv/net/* ]]
+}
+export -f top_level
+
 awk '!seen[$1]++ { printf "%s %s %s", $1, $3, $4; for (i = 7; i <= NF; i++) printf " %s", $i; print "" }' \
   "$out/runs.txt" >"$out/builds.txt"
 : >"$out/build_failed.txt"
@@ -62,9 +72,14 @@ done <"$out/builds.txt" | sort -rn | awk '{ print $2 }')
   echo "all: $(echo $order)"
   while read -r key filelist top flags; do
     params=$(for word in $flags; do [[ $word == -G* ]] && printf ' %s' "$word"; done)
-    printf '%s:\n\t@(verilator %s -f %s --top-module %s%s -Mdir %s && $(MAKE) -C %s -f Vtb.mk OPT_FAST="%s" OPT_SLOW="%s" OPT_GLOBAL=-O1) >%s 2>&1 || echo %s >>%s\n' \
+    if top_level "$filelist"; then
+      make_options="-f Vtb.mk -f $root/dv/coverage/large_files.mk OPT_FAST=\"$top_compile_opt\" OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+    else
+      make_options="-f Vtb.mk OPT_FAST=\"$compile_opt\" OPT_SLOW=\"$compile_opt\" OPT_GLOBAL=-O1"
+    fi
+    printf '%s:\n\t@(verilator %s -f %s --top-module %s%s -Mdir %s && $(MAKE) -C %s %s) >%s 2>&1 || echo %s >>%s\n' \
       "$key" "${verilate_options[*]}" "$filelist" "$top" "$params" "$out/obj/$key" "$out/obj/$key" \
-      "$compile_opt" "$compile_opt" "$out/obj/$key.log" "$key" "$out/build_failed.txt"
+      "$make_options" "$out/obj/$key.log" "$key" "$out/build_failed.txt"
   done <"$out/builds.txt"
 } >"$out/obj/build.mk"
 make -s -j "$jobs" -f "$out/obj/build.mk" all
@@ -73,7 +88,7 @@ build_time=$((SECONDS - start))
 # Runs. Only passing runs add coverage data.
 run_one() {
   local key=$1 name=$2 filelist=$3 top=$4 seed=$5; shift 5
-  local dir="$out/runs/$name.s$seed" args=(+verilator+seed+"$seed") word status
+  local dir="$out/runs/$name.s$seed" args=(+verilator+seed+"$seed") word status limit
   if [ ! -x "$out/obj/$key/sim" ]; then
     echo "NOT_BUILT $name seed=$seed log=$out/obj/$key.log"
     return
@@ -90,7 +105,9 @@ run_one() {
     esac
   done
   mkdir -p "$dir"
-  timeout "$RUN_TIMEOUT" "$out/obj/$key/sim" "${args[@]}" \
+  limit=$RUN_TIMEOUT
+  top_level "$filelist" && limit=$TOP_RUN_TIMEOUT
+  timeout "$limit" "$out/obj/$key/sim" "${args[@]}" \
     +verilator+coverage+file+"$dir/partial.dat" >"$dir/run.log" 2>&1
   status=$?
   if [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$dir/run.log"; then
