@@ -40,7 +40,12 @@ until last.
        megabytes. On the largest (``rx_dispatch``) gcc took about 440 s of CPU
        at plain ``-O1`` and about 310 s without inlining and points-to
        analysis. The unit test runs take seconds, so the slower code costs
-       little there. Its effect on the top-level runs has not been measured.
+       little there.
+   * - C++ ``-O2`` for the chain and network testbenches (``dv/top``,
+       ``dv/net``)
+     - Their runs take many CPU minutes. The one generated source over 8 MB,
+       the test coroutine, keeps the unit options (``large_files.mk``),
+       because it runs once per test and gcc is far slower on it at ``-O2``.
 
 A run gets ``+verilator+seed+N`` for its seed and the test's plusargs. A run
 with ``randinit=MODULE`` also gets ``+verilator+rand+reset+2``. Note that
@@ -51,10 +56,14 @@ stream in the two tools, so a seed that passes in one can fail in the other.
 
 A run passes when it exits with 0 and its output holds ``TEST PASSED``. Only
 passing runs add coverage data. A testbench that does not build, and a run
-that fails or passes the time limit (``RUN_TIMEOUT``, 900 s), are listed by name
+that fails or passes its time limit, are listed by name
 with the first error line, and ``make coverage`` then exits with 1 after the
 report. A run of a test named in ``dv/known_issues.list`` is listed as a known
-issue and does not fail the target, as in ``make test``.
+issue and does not fail the target, as in ``make test``. The limit is
+``RUN_TIMEOUT`` (900 s of wall time) for the unit, formal and system
+testbenches and ``TOP_RUN_TIMEOUT`` (7,200 s) for the chain and network
+testbenches. The second is set from the speed measured below. No chain run has
+yet ended within it, so it is not a measured bound.
 
 What is counted
 ---------------
@@ -165,13 +174,13 @@ until the 900 s limit stopped them.
 Current design
 ~~~~~~~~~~~~~~
 
-The whole set has not been run on the current design. The machine was shared
-with several other build and simulation jobs and its load average stayed
-between 40 and 120 on 8 cores, so every build took far longer than its CPU
-time. The ``tb_wc_chain`` build took 37 minutes of CPU (99 minutes of wall
-time) and the ``tb_system`` build 19 minutes of CPU, and a run of the unit
-builds was stopped in favour of them. The lists below were run one by one on
-the builds that ``run_coverage.sh`` makes, with its options.
+The whole set has not been run on the current design, and the target is not
+shown to be met. The machine was shared with several other build and
+simulation jobs (load average 30 to 50 on 8 cores). A build of the system
+testbench took 22 minutes of wall time and one of the chain about 80, so the
+lists below are what finished. They were run by ``run_coverage.sh`` with its options, one list set
+per call, and the data of the calls were merged with ``verilator_coverage``
+and reported by ``report.py``.
 
 .. list-table::
    :header-rows: 1
@@ -181,64 +190,108 @@ the builds that ``run_coverage.sh`` makes, with its options.
      - Passed under Verilator
    * - ``dv/system/tests.list``
      - 27
-     - 22
-   * - ``dv/net/tests.list``
-     - 2
-     - ``net_bmca_model``, which holds no RTL. ``net_lock2`` was not built,
-       because its testbench holds four instances and it fails in the
-       simulator as a known issue, so its run would add no data.
+     - 27
+   * - ``dv/unit/tio/tests.list``, ``dv/unit/vclk/tests.list``
+     - 38
+     - 38
    * - ``dv/top/tests.list``
      - 20
-     - None. ``e2e_randinit`` fails at once (below), ``e2e`` ran but was
-       stopped before its end, and the others were not run.
+     - ``bfm_selftest`` only. No chain test was run to its end (below).
+   * - ``dv/net/tests.list``
+     - 2
+     - Not run. ``net_bmca_model`` holds no RTL, and ``net_lock2`` simulates
+       four instances, so it is slower than the chain.
+   * - Other unit lists and ``dv/formal/tests.list``
+     - 275
+     - Not run on this design. A run of them was started and stopped after
+       six of its 26 builds, to keep within the memory of the shared machine.
 
-The 22 passing system runs alone give 4,493 of 6,795 lines (66.1%) and 1,582
-of 3,098 branches (51.1%). These runs compile every file of
-``rtl/wc_gptp.f``, so the figure is a lower bound of the whole set on the
-current design. Merged with the passing runs of the ``wc_tio`` unit tests
-(26 of 29), the six runs of the ``wc_vclk`` unit tests (all pass) and six runs
-of the ``wc_sync`` unit tests, they give 5,293 lines (77.9%) and 2,196
-branches (70.9%). The other unit tests, which add most of
-the rest in the last full run, have not been measured on this design, so the
-target is not shown to be met.
-
-``tio_corners`` (seed 1) and ``tio_time_bus`` (seeds 1 and 2) fail under
-Verilator and pass in the simulator. We have not looked into them yet.
-
-These runs failed under Verilator:
+The passing runs of these lists give 5,567 of 6,959 lines (80.0%) and 2,248
+of 3,198 branches (70.3%), so the target is missed on this measurement. The
+system runs compile every file of ``rtl/wc_gptp.f``. Summed per unit:
 
 .. list-table::
    :header-rows: 1
 
-   * - Tests
-     - First error
-   * - ``sys_regs_randinit`` (seeds 3 and 4), ``sys_axil_randinit`` (seed 4)
-     - Assertion ``a_rd_gray_step`` of ``wc_afifo_fill`` in
-       ``g_port[2].u_tx`` at 1 ns, the instant the testbench asserts every
-       reset and before any clock edge.
-   * - ``e2e_randinit`` (seed 3)
-     - Assertion ``a_wr_gray_step`` of ``wc_afifo_fill`` in
-       ``g_port[0].u_tx`` of instance A at time 0, the instant the harness
-       raises the resets before its reset pulse at 0.01 ns, again before any
-       clock edge.
-   * - ``sys_roles`` (seeds 1 and 2)
-     - ``ROLE_1 with asCapable``, as in the simulator (a known issue).
+   * - Unit (files)
+     - Lines
+     - Branches
+   * - ``rtl/common``
+     - 56/57 (98.2%)
+     - 27/28 (96.4%)
+   * - ``wc_alu*``
+     - 227/228 (99.6%)
+     - 96/97 (99.0%)
+   * - ``wc_bmca*``
+     - 561/796 (70.5%)
+     - 206/329 (62.6%)
+   * - ``wc_csr*``
+     - 436/457 (95.4%)
+     - 220/238 (92.4%)
+   * - ``wc_lclk``
+     - 35/35 (100.0%)
+     - 12/12 (100.0%)
+   * - ``wc_msg*``
+     - 1049/1218 (86.1%)
+     - 377/489 (77.1%)
+   * - ``wc_pdelay*``
+     - 799/863 (92.6%)
+     - 261/305 (85.6%)
+   * - ``wc_rx_dispatch*``
+     - 403/444 (90.8%)
+     - 179/218 (82.1%)
+   * - ``wc_servo*``
+     - 218/515 (42.3%)
+     - 67/254 (26.4%)
+   * - ``wc_sync``, ``wc_sync_*``
+     - 527/998 (52.8%)
+     - 173/512 (33.8%)
+   * - ``wc_tio*``
+     - 580/581 (99.8%)
+     - 384/393 (97.7%)
+   * - ``wc_vclk``
+     - 106/108 (98.1%)
+     - 41/44 (93.2%)
+   * - ``wc_port_rx*``
+     - 196/208 (94.2%)
+     - 74/91 (81.3%)
+   * - ``wc_port_tx*``
+     - 350/427 (82.0%)
+     - 129/186 (69.4%)
+   * - ``wc_gptp``
+     - 24/24 (100.0%)
+     - 2/2 (100.0%)
+   * - Total
+     - 5567/6959 (80.0%)
+     - 2248/3198 (70.3%)
 
-The three runs from a random initial state pass in the simulator. In both
-testbenches the assertion fires in the time step of a reset change, with no
-clock edge yet. A small Verilator model of a Gray-step property written with
-``@(posedge clk) disable iff (!rst_n)`` and ``$past``, started from a random
-state with the same reset edges, does not fire. We have therefore left both
-testbenches as they are and written the failure up as a design case for
-``wc_afifo_fill``. The testbenches assert reset with an edge on purpose, so
-that an asynchronous reset is seen from a random state.
+Every unit below 90% in either figure has a unit list of its own that was not
+run on this design (``wc_bmca``, ``wc_msg``, ``wc_pdelay``, ``wc_rx_dispatch``,
+``wc_servo``, ``wc_sync``, ``wc_port_rx`` and ``wc_port_tx``). The last full
+run measured those that existed then at 90 to 100%, through those lists. We have not reviewed their missing
+points region by region, because that needs a run over every list first, and
+no exclusion was added. The time I/O and domain clock units, whose lists were
+run, reach 99.8% and 98.1% of lines and 97.7% and 93.2% of branches.
 
-The unit testbench of ``wc_sync`` did not build under Verilator, which
-rejects a field select on a cast (``wc_tx_body_onestep_t'(tx.body).one_step``).
-It now takes the cast into a variable first. ``sync_relay``,
-``sync_onestep_rx`` and ``sync_onestep_tx`` pass in the simulator as before,
-and ``sync_relay`` and ``sync_onestep_tx`` also pass under Verilator (three
-seeds each).
+``sys_regs_randinit``, ``sys_axil_randinit`` and ``e2e_randinit`` stopped
+earlier at the Gray-step assertions of ``wc_afifo_fill``, in the first clock
+edge after a reset from a random state. That was a fault of the design's
+checkers, which were enabled by a side reset that kept its random level until
+its first clock edge. They are now disabled while either reset input is low.
+With that fix ``sys_regs_randinit`` (seeds 3 and 4) and
+``sys_axil_randinit`` (seed 4) pass under Verilator. ``e2e_randinit`` has not
+been rerun under Verilator, because no chain run ends in the time we had.
+
+``tio_time_bus`` failed under Verilator only, on a race in its testbench. The
+time bus is combinational, and the test changes its inputs at the falling
+edge, where the checker also sampled it. The simulator settled the bus before
+the checker ran and Verilator did not. The checker now samples at the rising
+edge, where the inputs have been steady for half a cycle, and the test passes
+in both tools. ``tio_corners`` (seed 1) failed under Verilator only because
+Verilator draws a different ``$urandom`` stream, and with it a LocalClock load
+at which a trigger with a period over one second output its next edge at
+once. The simulator fails the same way with that load. This was a fault of the
+time I/O unit and it is fixed.
 
 Top-level testbench under Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -254,31 +307,55 @@ and all three are fixed:
   its due time.
 - Every testbench clock starts low from its declaration with no event at
   time 0, so the first edge comes after the reset pulse of the harness.
-  This did not cure ``e2e_randinit``, which still fails as listed above.
 - The nodes waited on the size of a queue in another module. They now wait on
   an event of the line models.
 
-After these changes ``bfm_selftest`` passes under Verilator (126 checks,
-18.5 s of CPU for 325 us). The null handle in the MAC model that was reported
-for the chain runs did not show in any run we made.
+``bfm_selftest`` passes under Verilator. The chain runs work but are slow.
+``e2e`` (seed 1) on the earlier build (C++ ``-O1 -fno-inline``) reached
+asCapable on every port at 443.8 us with no error, after 1,414 s of CPU,
+about 0.31 us of simulated time per CPU second. ``e2e`` needs about 1.5 ms.
 
-The chain runs are slow rather than stuck. ``e2e`` (seed 1) was run alone on
-the coverage build of ``tb_wc_chain``. Both instances came out of reset, were
-configured and enabled their ports at 180 us, and exchanged peer delay
-frames with every partner, and at 443.8 us both read back every port as
-asCapable, with no error. That took 1,414 s of CPU, about 0.31 us of
-simulated time per CPU second. ``e2e`` needs about 1.5 ms, so a chain run
-takes well over an hour of CPU on this build, and the 900 s limit of
-``RUN_TIMEOUT`` stops every one of them before its end. The run was stopped
-there at the end of the time available, so no chain test has yet passed under
-Verilator.
+We then built the chain at ``-O2`` and sampled a run with ``perf`` for 90 s of
+CPU during bring-up. The ``-O2`` build was no faster: after 603 s of CPU it
+had not yet reached the 180 us at which the test enables the ports. The
+profile shows where the time goes:
 
-For the chain to count, its runs need a limit of about two hours each and
-about 20 CPU hours for the list, or a faster model. Verilator reports one
-combinational loop through ``ram_grant`` of ``wc_msg`` (``UNOPTFLAT``), which
-can cost extra evaluation passes. The C++ options above were chosen for build
-time and may cost the chain runs more than they save. Neither has been
-measured on the chain.
+.. list-table::
+   :header-rows: 1
+
+   * - Share of CPU
+     - Where
+   * - 40%
+     - Committing the nonblocking assignments of the AXI4-Lite master's tasks.
+       Verilator copies such an assignment to every call site of the task,
+       and the chain tests hold about 600 calls per instance, so the clock
+       edges of the harness checked about 9,800 pending-assignment flags.
+   * - 9%
+     - Sampling values for the design's concurrent assertions, once per time
+       step.
+   * - 9%
+     - Computing the triggers of the time step and the active region.
+   * - 6%
+     - Resuming the processes of the clocks, cables and line models. Each
+       instance, partner and cable has its own clock phase, so almost every
+       edge is a time step of its own.
+   * - about 30%
+     - The logic of the two instances.
+
+``--x-assign unique`` costs nothing at run time here, because the evaluated
+code holds no random assignments, and the coverage counters are single
+increments inside the blocks above. Threads were not tried on the shared
+machine.
+
+The AXI4-Lite master now drives its outputs from one process, and its tasks
+set the values to drive with blocking assignments, so there is one
+nonblocking assignment per output. The outputs change in the same time step
+as before. ``e2e`` and ``bfm_selftest`` pass with it in the simulator, and
+``bfm_selftest``, built with the top-level options, passes under Verilator. The effect on the chain's speed has not been measured,
+because a rebuild of the chain takes longer than the time we had. Even with
+that share gone, a chain run needs more than 15 minutes of CPU, so
+``TOP_RUN_TIMEOUT`` is 7,200 s. The remaining costs per time step are fixed by
+the many clock phases and the two designs, which the tests need.
 
 Running
 -------

@@ -19,7 +19,7 @@ compile_opt="-O1 -fno-inline -fno-tree-pta"
 # The chain and network testbenches run for many CPU minutes, so their model is
 # built at -O2. Only their one large coroutine keeps the cheap options (large_files.mk).
 top_compile_opt="-O2"
-export TOP_RUN_TIMEOUT=${TOP_RUN_TIMEOUT:-3600}
+export TOP_RUN_TIMEOUT=${TOP_RUN_TIMEOUT:-7200}
 verilate_options=(--cc --exe --main --timing --assert --coverage-line
   --x-assign unique --x-initial unique -Wno-fatal
   dv/coverage/coverage.vlt --prefix Vtb -o sim)

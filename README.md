@@ -153,7 +153,7 @@ buffering.
 | Time error of a locked domain clock at the pins | 40 ns after four hops, 10 ns a hop | two instances (`net_lock2`): time bus worst 1.90 ns at A and 3.25 ns at B, PPS edge 0.17 ns and 3.43 ns, triggers 2.17 ns and 3.57 ns, so B adds at most 1.4 ns; the four-instance run (`net_time_error`) has not been run to its end | `make test` (`net_lock2`), `make test-time` |
 | Servo against the double-precision model | within the tolerances of the servo specification | exact on every update of `net_lock2` (26) and `net_origin` (22); `net_pulses` (152 updates) was exact before the servo's sample store was merged | `make test`, `make test-net` |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain and network test decodes with the expected fields | `make test` |
-| Line and branch coverage of the RTL | 90% | not measured on the current design as a whole, so not shown to be met: the passing system tests with the time I/O, domain clock and part of the sync unit tests give 77.9% of lines and 70.9% of branches under Verilator; the last full run, before this round's units, gave 97.9% and 94.9% of a smaller design; the chain tests run under Verilator (`e2e` reached asCapable on every port without error) but at about 0.31 us of simulated time per CPU second, so none ends within the 900 s run limit and the chain adds nothing yet (see `doc/verification_coverage.rst`) | `make coverage` |
+| Line and branch coverage of the RTL | 90% | not met, and not measured over every list: on the current design the system list (27 of 27 runs pass under Verilator) with the time I/O and domain clock unit lists gives 80.0% of lines and 70.3% of branches; the chain and network lists add nothing, because no chain run ends in the time available (about 0.3 us of simulated time per CPU second; see `doc/verification_coverage.rst`), and the other unit lists were not run on this design | `make coverage` |
 | Formal proofs | Sync and Follow_Up pairing, event-FIFO conservation | every property proved (k-induction depth 4, or PDR), run on each unit's tree before the last merges; the same properties as SVA pass in `make test` on the merged tree | `make formal` |
 | CI time on eight cores | half an hour | `.ci/run` passed here in 53.6 minutes with eight further network runs beside it on the same eight cores; `make test` took 13,394 CPU seconds (longest run `net_lock2`, 1,336 s), which on eight idle cores is estimated at 20 to 23 minutes, and CI at 25 to 29 minutes with the mutants, lint, elaboration and installs | `.ci/run` |
 | Mutants | 30, at most two waived | 62 rows: 57 killed, 4 proved equivalent (m20, m52, m402, m502, each proof rerun by `make mutants`, see `doc/verification.rst`) and 1 waived (m202, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
