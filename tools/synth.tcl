@@ -37,7 +37,8 @@ set_keep_hierarchy -all
 set_design_rules -same_polarity
 set_thread_count 8
 read_sdc $sdc
-synthesize
+# The inner stages guide the equivalence check of the layout
+synthesize -stages $out/stages
 write_netlist $out/$top.v
 report_cell_usage > $out/stat.txt
 report_estimate -path_count 4 > $out/estimate.txt
