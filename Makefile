@@ -6,7 +6,7 @@ SDC ?= syn/wc_gptp.sdc
 
 include tools/flow.mk
 
-.PHONY: all lint test test-long test-net test-time elab synth coverage formal mutants clean
+.PHONY: all lint test test-long test-net test-time elab synth pnr coverage formal mutants clean
 
 all: lint test elab
 
@@ -32,6 +32,16 @@ elab:
 
 synth:
 	$(SYNTH_RUN) $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth
+
+# Layout of the synthesized netlist with its sign-off figures, the proof that
+# the routed netlist equals the RTL, and the synthesized netlist's reset from
+# unknown state and register test; outside CI
+pnr: synth
+	$(PNR_RUN) $(TOP) $(BUILD)/synth/$(TOP).v $(SDC) $(BUILD)/pnr
+	$(PNR_EQUIV_RUN) $(TOP) $(FILELIST) $(BUILD)/pnr/results/asap7/$(TOP)/base/6_final.v $(BUILD)/synth/stages $(BUILD)/pnr/equiv
+	mkdir -p $(BUILD)/gate
+	$(GATE_SIM_RUN) $(BUILD)/synth/$(TOP).v tb_gate_reset 1 $(BUILD)/gate/reset.log dv/gate/tb_gate_reset.sv
+	$(GATE_SIM_RUN) $(BUILD)/synth/$(TOP).v tb_system 1 $(BUILD)/gate/sys_regs.log -f dv/gate/system.f +TEST=regs
 
 coverage:
 	COVERAGE_DIR=$(BUILD)/coverage dv/coverage/run_coverage.sh

@@ -30,44 +30,75 @@ foreach {kind count period} [list gmii $num_gmii $gmii_period xgmii $num_xgmii $
   }
 }
 
-# Core-side ports
+# Core-side ports. They meet the bridge's own registered logic on the core
+# clock, so each side gets 40% of the period for its clock-to-out or setup
+# and the wire, and the engine keeps the other 60%.
 set core_inputs [get_ports {s_axil_awaddr* s_axil_awprot* s_axil_awvalid s_axil_wdata* s_axil_wstrb*
   s_axil_wvalid s_axil_bready s_axil_araddr* s_axil_arprot* s_axil_arvalid s_axil_rready
   m_axis_tready* cpl_valid* cpl_tag* cpl_dropped*}]
 set core_outputs [get_ports {s_axil_awready s_axil_wready s_axil_bresp* s_axil_bvalid s_axil_arready
   s_axil_rdata* s_axil_rresp* s_axil_rvalid m_axis_tdata* m_axis_tkeep* m_axis_tlast* m_axis_tuser*
   m_axis_tvalid* pps_out* trigger_out* time_seconds* time_nanoseconds* time_valid irq}]
+# Latest arrival: the driving flop's clock-to-out and the wire
 set_input_delay -clock clk -max [expr {0.4 * $core_period}] $core_inputs
+# Earliest arrival: the driving flop's shortest clock-to-out
 set_input_delay -clock clk -min [expr {0.05 * $core_period}] $core_inputs
+# Receiver's input logic and setup
 set_output_delay -clock clk -max [expr {0.4 * $core_period}] $core_outputs
-set_output_delay -clock clk -min [expr {0.05 * $core_period}] $core_outputs
+# Receiver's hold: the output must not change for 2% of the period after the edge
+set_output_delay -clock clk -min [expr {-0.02 * $core_period}] $core_outputs
 
-# Line-side ports, each timed to its own half's clock
+# Line-side ports, each timed to its own half's clock. The MAC and the PHY
+# interface register them next to the engine, and the transmit data passes
+# straight through the shim, so 30% of the period is left outside on each
+# side and 40% for the pass-through.
 for {set i 0} {$i < $num_gmii} {incr i} {
   set rx_inputs [get_ports [concat [port_bits gmii_rxd $i 8] [port_bits gmii_rx_dv $i 1] [port_bits gmii_rx_er $i 1]]]
   set tx_inputs [get_ports [concat [port_bits gmii_txd_in $i 8] [port_bits gmii_tx_en_in $i 1] [port_bits gmii_tx_er_in $i 1]]]
   set tx_outputs [get_ports [concat [port_bits gmii_txd_out $i 8] [port_bits gmii_tx_en_out $i 1] [port_bits gmii_tx_er_out $i 1]]]
+  # Latest arrival: the PHY interface's or MAC's clock-to-out and the wire
   set_input_delay -clock gmii_rx_clk_$i -max [expr {0.3 * $gmii_period}] $rx_inputs
-  set_input_delay -clock gmii_rx_clk_$i -min [expr {0.05 * $gmii_period}] $rx_inputs
   set_input_delay -clock gmii_tx_clk_$i -max [expr {0.3 * $gmii_period}] $tx_inputs
+  # Earliest arrival: their shortest clock-to-out
+  set_input_delay -clock gmii_rx_clk_$i -min [expr {0.05 * $gmii_period}] $rx_inputs
   set_input_delay -clock gmii_tx_clk_$i -min [expr {0.05 * $gmii_period}] $tx_inputs
+  # The PHY interface's setup and the wire
   set_output_delay -clock gmii_tx_clk_$i -max [expr {0.3 * $gmii_period}] $tx_outputs
-  set_output_delay -clock gmii_tx_clk_$i -min [expr {0.05 * $gmii_period}] $tx_outputs
+  # The PHY interface's hold, 2% of the period after the edge
+  set_output_delay -clock gmii_tx_clk_$i -min [expr {-0.02 * $gmii_period}] $tx_outputs
 }
 for {set i 0} {$i < $num_xgmii} {incr i} {
   set rx_inputs [get_ports [concat [port_bits xgmii_rxd $i 64] [port_bits xgmii_rxc $i 8]]]
   set tx_inputs [get_ports [concat [port_bits xgmii_txd_in $i 64] [port_bits xgmii_txc_in $i 8]]]
   set tx_outputs [get_ports [concat [port_bits xgmii_txd_out $i 64] [port_bits xgmii_txc_out $i 8]]]
+  # Latest arrival: the PHY interface's or MAC's clock-to-out and the wire
   set_input_delay -clock xgmii_rx_clk_$i -max [expr {0.3 * $xgmii_period}] $rx_inputs
-  set_input_delay -clock xgmii_rx_clk_$i -min [expr {0.05 * $xgmii_period}] $rx_inputs
   set_input_delay -clock xgmii_tx_clk_$i -max [expr {0.3 * $xgmii_period}] $tx_inputs
+  # Earliest arrival: their shortest clock-to-out
+  set_input_delay -clock xgmii_rx_clk_$i -min [expr {0.05 * $xgmii_period}] $rx_inputs
   set_input_delay -clock xgmii_tx_clk_$i -min [expr {0.05 * $xgmii_period}] $tx_inputs
+  # The PHY interface's setup and the wire
   set_output_delay -clock xgmii_tx_clk_$i -max [expr {0.3 * $xgmii_period}] $tx_outputs
-  set_output_delay -clock xgmii_tx_clk_$i -min [expr {0.05 * $xgmii_period}] $tx_outputs
+  # The PHY interface's hold, 2% of the period after the edge
+  set_output_delay -clock xgmii_tx_clk_$i -min [expr {-0.02 * $xgmii_period}] $tx_outputs
 }
 
-# Resets, link state and event pins are synchronized inside, and resets stay
-# unbuffered until the clock tree is built, so none of them is timed here
+# Resets, link state and event pins. Each is given the delays of a core-side
+# or line-side input of its own clock, so that every port is constrained, and
+# each then goes through a synchronizer inside, so the paths from them are
+# cut. Resets also stay unbuffered until the clock tree is built.
+set async_core_inputs [get_ports {rst_n link_up* event_in*}]
+set_input_delay -clock clk -max [expr {0.4 * $core_period}] $async_core_inputs
+set_input_delay -clock clk -min [expr {0.05 * $core_period}] $async_core_inputs
+foreach {kind count period} [list gmii $num_gmii $gmii_period xgmii $num_xgmii $xgmii_period] {
+  for {set i 0} {$i < $count} {incr i} {
+    foreach half {rx tx} {
+      set reset_port [get_ports [port_bits ${kind}_${half}_rst_n $i 1]]
+      set_input_delay -clock ${kind}_${half}_clk_$i -max [expr {0.3 * $period}] $reset_port
+      set_input_delay -clock ${kind}_${half}_clk_$i -min [expr {0.05 * $period}] $reset_port
+    }
+  }
+}
 set_false_path -from [get_ports {rst_n *_rst_n* link_up* event_in*}]
 
 # Clock-domain crossings of port p, both halves. Each limit is one period of
@@ -112,18 +143,20 @@ for {set p 0} {$p < $num_gmii + $num_xgmii} {incr p} {
   set_max_delay -ignore_clock_latency $period -to [get_pins "g_port\[$p\].u_tx/u_toggle_sync/meta*/D"]
 }
 
-# Held-register handshakes (wc_hs_reg) carry core settings into a port half.
-# The data is held until acknowledged, but it must reach the destination
-# within one cycle of the request toggle, so the data and both toggles get
-# the core period, the shorter of the two. The one-step slot handshake keeps
-# no destination copy, so it has no dst_data register here; its data crossing
-# starts at the core's slot source, which nothing drives yet.
-foreach data_reg [get_cells -hierarchical -quiet dst_data*] {
-  set_max_delay -ignore_clock_latency $core_period -to [get_pins "[get_full_name $data_reg]/D"]
-}
-foreach sync [get_cells -hierarchical -quiet {u_request_sync u_ack_sync}] {
-  set_max_delay -ignore_clock_latency $core_period -to [get_pins "[get_full_name $sync]/meta*/D"]
-}
-foreach joint [get_nets -hierarchical -quiet both_rst_n] {
-  set_false_path -through $joint
+# The one-step slot handshake (wc_hs_reg) carries the slot command from the
+# core into the transmit half. Its data is held until acknowledged but must
+# arrive within one cycle of the request toggle, so both toggles get the core
+# period, the shorter of the two. The handshake keeps no destination copy and
+# the data crossing starts at the core's slot source, which nothing drives
+# yet. Names are spelled out because the layout reads a flat netlist. A
+# toggle that synthesis removed has no flop to constrain.
+for {set p 0} {$p < $num_gmii + $num_xgmii} {incr p} {
+  set handshake "g_port\[$p\].u_tx/u_slot_handshake"
+  foreach sync {u_request_sync u_ack_sync} {
+    set toggle_pins [get_pins -quiet $handshake/$sync/meta*/D]
+    if {[llength $toggle_pins] > 0} {
+      set_max_delay -ignore_clock_latency $core_period -to $toggle_pins
+    }
+  }
+  set_false_path -through [get_nets $handshake/both_rst_n]
 }

@@ -1,0 +1,9 @@
+rtl/wc_pkg.sv
++incdir+dv/system
+dv/system/sys_axil_master.sv
+dv/system/sys_gmii_src.sv
+dv/system/sys_xgmii_src.sv
+dv/system/sys_gmii_mon.sv
+dv/system/sys_xgmii_mon.sv
+dv/system/sys_axis_sink.sv
+dv/system/tb_system.sv
