@@ -4,19 +4,27 @@
 set -uo pipefail
 top=$1; netlist=$(realpath "$2"); sdc=$(realpath "$3"); out=$4
 [ -n "${FLOW_HOME:-}" ] || { echo "FLOW_HOME must name the OpenROAD flow scripts folder"; exit 1; }
+# Every run starts afresh, since the flow redoes its steps on a second call
+# anyway and a kept step could hide a new netlist
+rm -rf "$out"
 mkdir -p "$out"
 out=$(cd "$out" && pwd -P)
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" WORK_HOME="$out"
   PNR_TOP="$top" PNR_NETLIST="$netlist" PNR_SDC="$sdc" NUM_CORES="${NUM_CORES:-4}"
-  OPENROAD_EXE="$(command -v laypnr)")
+  OPENROAD_EXE="$(command -v laypnr)" POST_DETAIL_ROUTE_TCL="$PWD/tools/route_finish.tcl")
+# A flow that stops after writing the final layout (at its extraction) is
+# still reported, and fails
+flow_status=0
 if ! "${flow[@]}" > "$out/flow.log" 2>&1; then
-  tail -30 "$out/flow.log"
+  tail -10 "$out/flow.log"
   echo "the layout flow failed"
-  exit 1
+  flow_status=1
+  [ -e "$out/results/asap7/$top/base/6_final.odb" ] || exit 1
 fi
-grep -h "Elapsed time" "$out"/logs/asap7/"$top"/base/*.log | awk '{print $3}' | tr '\n' ' ' > "$out/times.txt"
-"${flow[@]}" run RUN_SCRIPT="$PWD/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=pnr_report > "$out/report.log" 2>&1
+"${flow[@]}" run RUN_SCRIPT="$PWD/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=pnr_report \
+  PNR_EXTRACT_TCL="$PWD/tools/extract_faults.tcl" > "$out/report.log" 2>&1
 status=$?
+[ $flow_status -eq 0 ] || status=1
 summary=$out/reports/asap7/$top/base/pnr_summary.txt
 [ -s "$summary" ] || { tail -20 "$out/report.log"; echo "no sign-off summary"; exit 1; }
 cat "$summary"

@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # pnr_equiv.sh TOP FILELIST NETLIST STAGES OUTDIR: proves the routed netlist
-# equal to the RTL of FILELIST, guided by the synthesis stages
+# equal to the RTL of FILELIST, guided by the synthesis stages. With
+# GOLDEN_NETLIST set, the golden is that netlist (the synthesized one) instead
+# of the RTL, and STAGES is not used.
 set -uo pipefail
 top=$1; filelist=$2; netlist=$3; stages=$4; out=$5
 wall=${EQUIV_WALL:-3600}
@@ -19,7 +21,11 @@ rm -rf "$out"
 mkdir -p "$out/in"
 out=$(cd "$out" && pwd -P)
 cp "$netlist" "$out/in/net.v"
-cp -r "$stages" "$out/in/st"
+if [ -n "${GOLDEN_NETLIST:-}" ]; then
+  cp "$GOLDEN_NETLIST" "$out/in/gold.v"
+else
+  cp -r "$stages" "$out/in/st"
+fi
 # RAM macros named by the wrappers are black boxes, compared at their pins
 macro_libs=()
 for macro in $(sed 's/#.*//' "$filelist" | xargs grep -ohE "fake(ram7|regfile)_[0-9]+x[0-9]+" | sort -u); do
@@ -53,12 +59,19 @@ done <<< "$ports"
 join() { local IFS=,; echo "$*"; }
 {
   echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  if [ -n "${GOLDEN_NETLIST:-}" ]; then
+    echo "  - ['in/gold.v']"
+    echo "  - ['in/net.v']"
+    echo "coarse_cells: false"
+  else
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "coarse_cells: true"
+    echo "hints: ['in/st']"
+  fi
   echo "verilog_design1_top: '$top'"
   echo "verilog_design2_top: '$top'"
   echo "liberty_files: [$(printf "'%s'\n" "${libs[@]}" | paste -sd,)]"
-  echo "coarse_cells: true"
   echo "golden_x: free"
   echo "registers: free"
   echo "mode: reset"
@@ -67,7 +80,6 @@ join() { local IFS=,; echo "$*"; }
   echo "clock: [$(join "${clocks[@]}")]"
   echo "control_rule: off"
   echo "crossings: best_effort"
-  echo "hints: ['in/st']"
   echo "threads: ${EQUIV_THREADS:-4}"
   echo "report_json: 'report.json'"
   echo "budget_wall_s: $wall"
