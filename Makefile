@@ -33,15 +33,20 @@ elab:
 synth:
 	$(SYNTH_RUN) $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth
 
-# Layout of the synthesized netlist with its sign-off figures, the proof that
-# the routed netlist equals the RTL, and the synthesized netlist's reset from
-# unknown state and register test; outside CI
+# Layout of the synthesized netlist with its sign-off figures, the proofs that
+# the routed netlist equals the RTL and the synthesized netlist, and the
+# synthesized netlist's reset from unknown state and register test. Every step
+# runs, and the target fails if any of them fails. Outside CI.
+ROUTED = $(BUILD)/pnr/results/asap7/$(TOP)/base/6_final.v
 pnr: synth
-	$(PNR_RUN) $(TOP) $(BUILD)/synth/$(TOP).v $(SDC) $(BUILD)/pnr
-	$(PNR_EQUIV_RUN) $(TOP) $(FILELIST) $(BUILD)/pnr/results/asap7/$(TOP)/base/6_final.v $(BUILD)/synth/stages $(BUILD)/pnr/equiv
 	mkdir -p $(BUILD)/gate
-	$(GATE_SIM_RUN) $(BUILD)/synth/$(TOP).v tb_gate_reset 1 $(BUILD)/gate/reset.log dv/gate/tb_gate_reset.sv
-	$(GATE_SIM_RUN) $(BUILD)/synth/$(TOP).v tb_system 1 $(BUILD)/gate/sys_regs.log -f dv/gate/system.f +TEST=regs
+	status=0; \
+	$(PNR_RUN) $(TOP) $(BUILD)/synth/$(TOP).v $(SDC) $(BUILD)/pnr || status=1; \
+	$(PNR_EQUIV_RUN) $(TOP) $(FILELIST) $(ROUTED) $(BUILD)/synth/stages $(BUILD)/pnr/equiv_rtl || status=1; \
+	GOLDEN_NETLIST=$(BUILD)/synth/$(TOP).v $(PNR_EQUIV_RUN) $(TOP) $(FILELIST) $(ROUTED) - $(BUILD)/pnr/equiv_netlist || status=1; \
+	$(GATE_SIM_RUN) $(BUILD)/synth/$(TOP).v tb_gate_reset 1 $(BUILD)/gate/reset.log dv/gate/tb_gate_reset.sv || status=1; \
+	$(GATE_SIM_RUN) $(BUILD)/synth/$(TOP).v tb_system 1 $(BUILD)/gate/sys_regs.log -f dv/gate/system.f +TEST=regs || status=1; \
+	exit $$status
 
 coverage:
 	COVERAGE_DIR=$(BUILD)/coverage dv/coverage/run_coverage.sh

@@ -20,7 +20,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The macros have no GDS in the platform
 export GDS_ALLOW_EMPTY = fake.*
 
-export MACRO_PLACE_HALO = 2 2
+# The platform default of 10 um leaves the router room to reach the
+# macros' M4 pins, with 2 um the pins at the edge of the register files
+# could not be reached without spacing faults against their supply rails
+export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -1,8 +1,9 @@
 # Sign-off figures of the routed design, run by the flow's make run target
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+# The final layout with the constraints of the fill step, which the flow
+# copies to 6_final.sdc only when its own report passes
+load_design 6_final.odb 6_1_fill.sdc
 set_propagated_clock [all_clocks]
-read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set summary [open $::env(REPORTS_DIR)/pnr_summary.txt w]
 set failures 0
@@ -11,6 +12,19 @@ proc note {line} {
   global summary
   puts $line
   puts $summary $line
+}
+
+# The flow writes no parasitics for a layout with shorts, so the extraction
+# hook of the caller (PNR_EXTRACT_TCL) extracts it anyway, and the run fails
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {[file exists $spef]} {
+  read_spef $spef
+} elseif {[info exists ::env(PNR_EXTRACT_TCL)]} {
+  source $::env(PNR_EXTRACT_TCL)
+  note "parasitics extracted from a layout with connection faults"
+  incr failures
+} else {
+  error "no parasitics: $spef is missing"
 }
 
 # Worst setup and hold path into each clock at each corner

@@ -106,6 +106,14 @@ set_false_path -from [get_ports {rst_n *_rst_n* link_up* event_in*}]
 # arrive within one source cycle of each other and the receiver never sees a
 # value more than one step from a real one. The limits end at data pins, so
 # the reset pins of the same flops keep their own clock's recovery check.
+# A crossing gets its limit on the latest arrival and no hold check, because
+# the launching and capturing clocks are unrelated and a hold check between
+# them compares edges that have no fixed distance.
+proc crossing {limit args} {
+  set_max_delay -ignore_clock_latency $limit {*}$args
+  set_false_path -hold {*}$args
+}
+
 proc port_period {p} {
   global num_gmii gmii_period xgmii_period
   if {$p < $num_gmii} { return $gmii_period }
@@ -118,18 +126,20 @@ for {set p 0} {$p < $num_gmii + $num_xgmii} {incr p} {
     set prefix "g_port\[$p\].u_$half"
 
     # Gray cycle count from wc_lclk, sampled at SFD with at most one count of error
-    set_max_delay -ignore_clock_latency $core_period -from [get_cells u_lclk/count_gray*] \
+    crossing $core_period -from [get_cells u_lclk/count_gray*] \
       -to [get_pins $prefix/u_count_sync/meta*/D]
 
     # FIFO read pointer, core to port half
-    set_max_delay -ignore_clock_latency $core_period -to [get_pins $prefix/u_fifo/u_rd_ptr_sync/meta*/D]
+    crossing $core_period -to [get_pins $prefix/u_fifo/u_rd_ptr_sync/meta*/D]
 
     # FIFO write pointer, port half to core
-    set_max_delay -ignore_clock_latency $period -to [get_pins $prefix/u_fifo/u_wr_ptr_sync/meta*/D]
+    crossing $period -to [get_pins $prefix/u_fifo/u_wr_ptr_sync/meta*/D]
 
     # FIFO rows are read by the core without a register in between, so they
-    # must settle before the write pointer that publishes them
+    # must settle before the write pointer that publishes them. The rows'
+    # own hold paths, in the port half's clock, stay checked.
     set_max_delay -ignore_clock_latency $period -from [get_cells $prefix/u_fifo/mem*]
+    set_false_path -hold -from [get_cells $prefix/u_fifo/mem*] -to [get_clocks clk]
 
     # Joint reset: asserted asynchronously, released by each side's own
     # synchronizer, so no recovery check applies across the domains
@@ -140,7 +150,7 @@ for {set p 0} {$p < $num_gmii + $num_xgmii} {incr p} {
   }
 
   # One-step slot release and fallback toggles, transmit half to core
-  set_max_delay -ignore_clock_latency $period -to [get_pins "g_port\[$p\].u_tx/u_toggle_sync/meta*/D"]
+  crossing $period -to [get_pins "g_port\[$p\].u_tx/u_toggle_sync/meta*/D"]
 }
 
 # The one-step slot handshake (wc_hs_reg) carries the slot command from the
@@ -155,7 +165,7 @@ for {set p 0} {$p < $num_gmii + $num_xgmii} {incr p} {
   foreach sync {u_request_sync u_ack_sync} {
     set toggle_pins [get_pins -quiet $handshake/$sync/meta*/D]
     if {[llength $toggle_pins] > 0} {
-      set_max_delay -ignore_clock_latency $core_period -to $toggle_pins
+      crossing $core_period -to $toggle_pins
     }
   }
   set_false_path -through [get_nets $handshake/both_rst_n]

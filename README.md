@@ -80,9 +80,9 @@ Not built yet:
 | `rtl/` | the design, with `rtl/wc_gptp.f` as the file list of the product build |
 | `dv/` | unit testbenches (`dv/unit`), the two-instance chain (`dv/top`), the network of up to four instances (`dv/net`), register-level tests (`dv/system`), models, formal harnesses, coverage and mutant scripts |
 | `doc/` | the specification, starting at `doc/architecture.rst`; the ports and registers are in `doc/interface.rst` |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, and the layout's settings and sign-off report |
 | `sw/` | register header and its generator |
-| `tools/` | the bindings of the simulator, synthesis and elaboration tools, with their versions in `tools/README.rst` |
+| `tools/` | the bindings of the simulator, synthesis, elaboration, layout and equivalence tools, with their versions in `tools/README.rst` |
 
 ## Build and test
 
@@ -98,6 +98,7 @@ make test-time  # time error of four chained instances against the grandmaster
 make lint       # Verilator -Wall and slang on the product build
 make elab       # whole-design read: no latch, loop, undriven or multiply driven net
 make synth      # synthesis on ASAP7: flip-flops per unit, multiplier arrays, worst path per clock
+make pnr        # layout of the whole design at WC and BC, equivalence proofs, netlist reset and test
 make mutants    # the deliberate one-line faults of dv/mutants/mutants.tsv, each against its unit's tests
 make formal     # SymbiYosys proofs of Sync and Follow_Up pairing and event-FIFO conservation
 make coverage   # line and branch coverage of the RTL under Verilator
@@ -109,7 +110,7 @@ make coverage   # line and branch coverage of the RTL under Verilator
 ## Measured results
 
 Figures are from the make target named beside each. Synthesis uses the ASAP7
-slow corner. Place and route has not been run.
+slow corner, and place and route both corners.
 
 Synthesis gives two timing figures, and we count the first. Its estimate of
 the layout adds the wires, the clock tree and the buffers that layout will put
@@ -134,6 +135,48 @@ worst went from -469 to -216 ps with the same RTL. We give it beside the
 counted figure as a measure of how much the netlist relies on layout's
 buffering.
 
+The layout showed the estimate to be the right one. Place and route takes
+the whole design in one piece, not at reduced size or unit by unit, although
+it is past 40,000 cells: the synthesized netlist of 146,640 cells, 12 RAM
+macros among them, goes through the OpenROAD flow scripts with
+`syn/config.mk` and the same `syn/wc_gptp.sdc` as synthesis. Repair works at
+the slow corner (WC), and the sign-off report (`syn/pnr_report.tcl`) times the
+routed layout, with the parasitics extracted from its metal, at the slow and
+the fast corner (WC and BC). Every port has a minimum and a maximum delay,
+each with its reason in the SDC. The crossings between clocks keep the limits
+that synthesis uses, and have no hold check, since their clocks are
+unrelated. The flow took about 25 minutes on four threads of a shared
+machine (23 CPU minutes), of which detailed routing and the clock tree took
+7 minutes each.
+
+Every clock meets setup after routing at both corners, with no change to the
+RTL, including the paths that miss with ideal clocks before repair: the core
+has 308 ps to spare at WC (in the divider of `wc_alu`) and the XGMII receive
+front end more than the 1,953 ps of the worst path into its clock. The
+layout is not yet clean, though. The router leaves 6 DRC violations, all on
+M4 at two write-data pins (`wdata_in[59]` and `wdata_in[61]`) of one
+register-file macro of `wc_msg_stream`, whose pins lie level with the macro's
+own supply rails, so the flow's extraction refuses the layout and the
+sign-off report extracts it with the faults allowed. One core hold path misses
+by 0.7 ps at BC. The figures per clock are below. The worst path into each
+port clock is the Gray count crossing from `wc_lclk`, timed against its
+limit of one core period.
+
+| Clocks | Setup WC | Hold WC | Setup BC | Hold BC |
+|---|---|---|---|---|
+| Core, 450 MHz | 308 ps | 40 ps | 852 ps | -0.7 ps (`wc_sync` context origin to the `wc_servo` intake RAM's write data) |
+| GMII receive, 125 MHz (8) | 1,951 ps | 61 ps | 2,095 ps | 29 ps |
+| GMII transmit, 125 MHz (8) | 1,930 ps | 66 ps | 2,083 ps | 26 ps |
+| XGMII receive, 156.25 MHz (2) | 1,953 ps | 60 ps | 2,095 ps | 28 ps |
+| XGMII transmit, 156.25 MHz (2) | 1,740 ps (`xgmii_txd_in` to `xgmii_txd_out`) | 67 ps | 2,083 ps | 20 ps |
+
+The layout was built with the SDC as it stood before the crossings lost their
+hold checks. That SDC asked for more, not less, so the same layout was timed
+against the final SDC for the figures above. Timed against the earlier one,
+it showed hold misses of 30 to 67 ps on crossings into three receive halves
+(GMII port 0 and both XGMII ports), which is what led to the change. `make
+pnr` has not yet been run end to end with the final SDC.
+
 | Item | Requirement | Measured | Target |
 |---|---|---|---|
 | Flip-flops, whole design | fewer than 25,000 | 20,706 | `make synth` |
@@ -146,6 +189,11 @@ buffering.
 | `wc_port_rx` flip-flops | 400 GMII, 800 XGMII | 396 GMII, 699 XGMII | `make synth` |
 | `wc_port_tx` flip-flops | 550 | 511 GMII, 529 XGMII with the one-step slot in use (one shim of each kind synthesized alone); in the product build the slot input is idle, so synthesis leaves out the slot logic | `make synth TOP=wc_port_tx_pair FILELIST=syn/wc_port_tx_pair.f SDC=syn/wc_port_tx_pair.sdc` |
 | Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_csr` 1,773, `wc_msg` 1,777, `wc_bmca` 1,465, `wc_tio` 1,440, `wc_alu` 1,339, `wc_sync` 1,193, `wc_rx_dispatch` 954, `wc_vclk` 936, `wc_pdelay` 733, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
+| Layout, whole design | every net routed, no router DRC violation | every net routed (no open by metal); 6 DRC violations left, at two pins of one `wc_msg_stream` register file, so not met | `make pnr` |
+| Setup and hold after routing, WC and BC | no negative slack | setup met on every clock at both corners; hold met but for one core path at BC (-0.7 ps), so not met | `make pnr` |
+| Routed netlist equal to the RTL | proved | routed netlist proved equal to the synthesized netlist (30 s); the synthesized netlist against the RTL gave no answer within 3,000 s, so not met | `make pnr` |
+| Synthesized netlist from unknown state | every control output known after reset | known in every one of 2,000 core cycles after reset (`tb_gate_reset`, 52 s) | `make pnr` |
+| Synthesized netlist, one top-level test | passes | `sys_regs` seed 1 passes, 7,519 checks (8 minutes, 110 CPU s) | `make pnr` |
 | Relayed Follow_Up correction against the reference model | within 1 ns | within 1 ns on every relayed Follow_Up, GM to A to B at 1G and 10G | `make test` (`e2e`) |
 | Relay latency to idle master ports | 1.5 us | 0.80 us 1G to 1G, 0.74 us 1G to 10G, 0.34 us 10G to 1G, 0.27 us 10G to 10G (two-step) | `make test` (`latency`) |
 | Core share for nine master ports, request to last `tlast` | within 0.3 us | 58 core cycles (0.13 us), two-step; with nine one-step ports the prepare alone takes 177 to 213 cycles (0.39 to 0.47 us) | `make test` (`msg_latency`, `sync_onestep_tx`) |
@@ -217,12 +265,21 @@ Open items that are not test failures:
 - Of the network tests only `net_lock2` has a form in `make test`. The BMCA,
   servo, time I/O and origination runs take 800 to 1,500 CPU seconds each and
   run in `make test-net` only.
-- Every clock is met by the synthesis estimate, which we count, and none has
-  been confirmed by place and route. With ideal clocks before repair the core
-  clock misses in seven units (517 endpoints, worst -400 ps in `wc_msg`),
-  both XGMII halves miss by 121 to 687 ps, and the slot accumulator of a shim
-  synthesized alone by 346 to 498 ps. We have not pipelined for that figure,
-  for the reasons given under Measured results.
+- `make pnr` does not pass yet. The router leaves 6 DRC violations at
+  `wdata_in[59]` and `wdata_in[61]` of the register file
+  `u_msg/u_stream/g_bank[0]`, whose pins sit level with the macro's M4 supply
+  rails; neither a halo of 10 um nor the router's own mending cleared them.
+  Placing that macro by hand, or keeping wires off its rails, is the next
+  step. One core hold path misses by 0.7 ps at BC, which a larger hold margin
+  in `syn/config.mk` should cover; it has not been rerun.
+- The routed netlist is proved equal to the synthesized netlist, but the proof
+  of the synthesized netlist against the RTL gave no answer in 3,000 s on a
+  shared machine (1,762 registers left without a partner), so equivalence of
+  the layout to the RTL is not shown. A proof unit by unit needs netlists
+  whose modules keep their ports, which this synthesis does not give.
+- The slot accumulator of a transmit shim synthesized alone misses by 346 to
+  498 ps with ideal clocks before repair. The product build ties the slot
+  input off, so the layout does not cover it.
 - CI time was not measured on an idle machine. The one run of `.ci/run` here
   shared the eight cores with eight network runs, and under such load a run
   takes 1.2 to 1.5 times the CPU seconds it needs alone, so the figure above
