@@ -179,7 +179,9 @@ module tb_gate_reset;
   assign control_gmii_er = gmii_tx_er_out;
   assign control_xgmii_c = xgmii_txc_out;
   assign control_tvalid = m_axis_tvalid;
-  assign control_axil = {s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid};
+  assign control_axil = {
+    s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid
+  };
   assign control_pins = {pps_out, trigger_out};
   assign control_status = {time_valid, irq};
 
@@ -243,8 +245,8 @@ module tb_gate_reset;
 
     // Port resets first, then the core, as the system tests do
     @(negedge clk);
-    gmii_rx_rst_n = '1;
-    gmii_tx_rst_n = '1;
+    gmii_rx_rst_n  = '1;
+    gmii_tx_rst_n  = '1;
     xgmii_rx_rst_n = '1;
     xgmii_tx_rst_n = '1;
     repeat (10) @(posedge clk);
