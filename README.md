@@ -270,8 +270,13 @@ Open items that are not test failures:
   `u_msg/u_stream/g_bank[0]`, whose pins sit level with the macro's M4 supply
   rails; neither a halo of 10 um nor the router's own mending cleared them.
   Placing that macro by hand, or keeping wires off its rails, is the next
-  step. One core hold path misses by 0.7 ps at BC, which a larger hold margin
-  in `syn/config.mk` should cover; it has not been rerun.
+  step. One core hold path misses by 0.7 ps at BC, at a write-data pin of the
+  `wc_servo` intake RAM. A second run, with the final SDC and a hold margin of
+  20 ps instead of 10, did not help: the flow placed the macros differently,
+  two register files (in `wc_msg_stream` and `wc_rx_dispatch`) were left with
+  431 DRC violations at their pins, and the same RAM input missed hold by
+  2.9 ps at BC, while setup was met as before (core 311 ps at WC). The
+  settings kept here are those of the first run.
 - The routed netlist is proved equal to the synthesized netlist, but the proof
   of the synthesized netlist against the RTL gave no answer in 3,000 s on a
   shared machine (1,762 registers left without a partner), so equivalence of
