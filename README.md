@@ -191,7 +191,7 @@ pnr` has not yet been run end to end with the final SDC.
 | Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_csr` 1,773, `wc_msg` 1,777, `wc_bmca` 1,465, `wc_tio` 1,440, `wc_alu` 1,339, `wc_sync` 1,193, `wc_rx_dispatch` 954, `wc_vclk` 936, `wc_pdelay` 733, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
 | Layout, whole design | every net routed, no router DRC violation | every net routed (no open by metal); 6 DRC violations left, at two pins of one `wc_msg_stream` register file, so not met | `make pnr` |
 | Setup and hold after routing, WC and BC | no negative slack | setup met on every clock at both corners; hold met but for one core path at BC (-0.7 ps), so not met | `make pnr` |
-| Routed netlist equal to the RTL | proved | routed netlist proved equal to the synthesized netlist (30 s); the synthesized netlist against the RTL gave no answer within 3,000 s, so not met | `make pnr` |
+| Routed netlist equal to the RTL | proved | routed netlist proved equal to the synthesized netlist (30 s); the synthesized netlist against the RTL gave no answer within 3,000 s, nor the routed netlist against the RTL within 2,400 s, so not met | `make pnr` |
 | Synthesized netlist from unknown state | every control output known after reset | known in every one of 2,000 core cycles after reset (`tb_gate_reset`, 52 s) | `make pnr` |
 | Synthesized netlist, one top-level test | passes | `sys_regs` seed 1 passes, 7,519 checks (8 minutes, 110 CPU s) | `make pnr` |
 | Relayed Follow_Up correction against the reference model | within 1 ns | within 1 ns on every relayed Follow_Up, GM to A to B at 1G and 10G | `make test` (`e2e`) |
