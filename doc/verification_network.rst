@@ -63,6 +63,22 @@ whose ``now`` reaches the edge, with 0.02 ns of slack), the time-bus value of
 every cycle and the timestamp of an event. Edges within 10 us plus two periods
 after a step are not held to their cycle, as the time I/O page allows.
 
+``wc_net_vclk_probe``, bound to ``wc_vclk`` in the same file list, keeps the
+running copy of the time-bus domain as the domain-clock page defines it, with
+40 fraction bits. A step or a change of domain reloads it with ``{Ad',
+24'h0}``. Every other update of its domain gives it the increment of the new
+rate, computed from ``regs.lclk_increment`` and the update's rate, and a trim
+from the copy cut to 16 bits against ``Ad'``, added from the second cycle
+after the update. In every cycle in which ``bus_valid`` is high, ``bus_time``
+must equal this copy cut to 16 bits within one unit of 2^-16 ns, which only
+leaves room for the cycle in which the trim joins the increment. ``bus_valid``
+must be high exactly while the copy holds the selected domain, except in the
+three cycles after a reload. The time tests read the trim back from the
+domain-clock ``STATUS`` every 25 us (every 50 us in holdover) and compare it
+with the model's trim for the last update. A read within four cycles of an
+update is not compared, and neither is one after a reload, for which the page
+gives no trim.
+
 Time at the pins is also measured against the grandmaster's ideal time, which
 every node shares. Each rising edge of ``pps_out`` and ``trigger_out`` must be the
 next point of its schedule ``S + kP``, its pulse must be ``W`` wide within
@@ -207,9 +223,19 @@ Limits
 The BMCA model gives the settled state only. Transients (the order in which
 roles change, Announces sent while the network settles) are not predicted, so
 Announce and Sync contents are checked only after a settling time of 1.5 to
-2 ms. The time-bus trim is not exercised here: the
-periodic re-anchor comes every 2^26 cycles (0.15 s), far beyond the few
-milliseconds a network test simulates. Holdover is not modeled by the servo
+2 ms.
+
+Every servo update of the time-bus domain that is not a step is a trim check,
+so a locked run checks one trim per Sync interval and instance. What no run
+reaches is a span in which the trim shows at the pins. The rounded increment
+leaves the exact line by at most 2^-41 ns a cycle, which is 5 x 10^-8 ns over
+a Sync interval of 2^-12 s and 1 ns only after 2^41 cycles (81 minutes at
+450 MHz). In holdover the periodic re-anchor, which is then the only check,
+comes after one to four slots of 2^26 cycles (0.15 to 0.6 s), and these runs
+advance 2.2 to 3.1 us of simulated time per CPU second, so a single slot would
+take 13 to 19 CPU hours. The trim decisions and the copy are therefore checked
+exactly by the running copy above, and the long span only by the domain-clock
+unit test ``vclk_trim``. Holdover is not modeled by the servo
 model, which has no view of ``gm_change`` and ``sync_timeout``. A PPS edge
 comes once a simulated second, so a run shows at most one per domain, and no
 test has one after a step. The triggers cover the schedule rules across

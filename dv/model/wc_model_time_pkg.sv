@@ -64,6 +64,20 @@ package wc_model_time_pkg;
   bit now_valid[MAX_INST];
   longint increment[MAX_INST];
 
+  // Running copy of the time-bus domain, kept by the domain-clock probes: the trim of its last
+  // update that was not a reload, and what was checked, in units of 2^-40 ns for the distance
+  longint copy_cycle[MAX_INST];
+  longint copy_update_cycle[MAX_INST];
+  int copy_trim[MAX_INST];
+  bit copy_trim_known[MAX_INST];
+  int updates_checked[MAX_INST];
+  int trims_up[MAX_INST];
+  int trims_down[MAX_INST];
+  int reloads[MAX_INST];
+  longint bus_cycles[MAX_INST];
+  longint bus_mismatches[MAX_INST];
+  longint worst_distance[MAX_INST];
+
   function automatic domain_clock clock_of(int inst, int d);
     if (clocks[inst][d] == null) clocks[inst][d] = new();
     return clocks[inst][d];

@@ -470,7 +470,10 @@
     #500us;
     measure_from = $realtime;
     for (int i = 0; i < count; i++) bus_sampling[i] = 1;
-    #(measure_ns);
+    while ($realtime < measure_from + measure_ns) begin
+      for (int i = 0; i < count; i++) check_trim(i);
+      #25us;
+    end
     // The window runs on past the grandmaster's second, so that every instance shows its PPS edge
     if ($realtime < second_at_us * 1000.0 + 300_000.0) #(second_at_us * 1000.0 + 300_000.0 - $realtime);
     report_time("time error");
@@ -492,6 +495,10 @@
     check(model_edges_checked >= 10 * count && model_bus_checked >= 100,
           $sformatf("only %0d edges and %0d bus samples checked against the domain-clock model",
                     model_edges_checked, model_bus_checked));
+    for (int i = 0; i < count; i++)
+      check(wc_model_time_pkg::updates_checked[i] >= 4 && trim_reads[i] >= 10,
+            $sformatf("instance %0d: %0d updates of the running copy and %0d trim reads checked", i,
+                      wc_model_time_pkg::updates_checked[i], trim_reads[i]));
     finish(10);
   endtask
 
@@ -522,7 +529,10 @@
       bus_sampling[i] = 1;
       bus_check_always[i] = 1;
     end
-    #2ms;
+    while ($realtime < measure_from + 2.0e6) begin
+      for (int i = 0; i < 2; i++) check_trim(i);
+      #50us;
+    end
     report_time("holdover");
     check(model_bus_checked >= 100 && model_bus_errors == 0,
           $sformatf("time bus against the formula: %0d samples, %0d off", model_bus_checked, model_bus_errors));
@@ -568,7 +578,10 @@
     clear_stats();
     for (int i = 0; i < 2; i++) wait_locked(i, 4'h1, 4.0e6);
     measure_from = $realtime + 200us;
-    #1.5ms;
+    repeat (30) begin
+      for (int i = 0; i < 2; i++) check_trim(i);
+      #50us;
+    end
     report_time("after the steps");
     check(worst_of(1, 0) <= 40.0, $sformatf("worst error %0.2f ns after relock", worst_of(1, 0)));
     finish(10);
@@ -636,7 +649,10 @@
     wait_locked(0, 4'hF, 8.0e6);
     measure_from = $realtime + 100us;
     bus_sampling[0] = 1;
-    #2ms;
+    repeat (40) begin
+      check_trim(0);
+      #50us;
+    end
     // The grandmasters reach their second at 5 ms of simulated time
     check(measure_from < 5.0e6, "the domains locked after the PPS second, so no PPS edge was measured");
     if ($realtime < 5.3e6) #(5.3e6 - $realtime);

@@ -51,6 +51,7 @@ module tb_wc_net;
   localparam logic [15:0] T_TIME_STATUS = TIO + 16'h114;
 
   bit servo_used[NI];
+  int trim_reads[NI];
 
   function automatic logic [15:0] r_port_domain(int p, int d, int field);
     return 16'h0400 + 16'(16 * (4 * p + d) + 4 * field);
@@ -601,6 +602,17 @@ module tb_wc_net;
                                  dump_path.substr(0, dump_path.len() - 11)));
       check(status == 0, "servo model check failed");
       check(clock_backward == 0, $sformatf("%0d updates moved a domain clock backward without a step", clock_backward));
+      for (int i = 0; i < NI; i++)
+        if (servo_used[i]) begin
+          $display("[copy] instance %0d: %0d cycles of the time bus against the running copy, %0d off, %0d reloads, %0d updates trimmed +1 %0d -1 %0d, worst distance from the formula %0.1f fs, %0d trim reads",
+                   i, wc_model_time_pkg::bus_cycles[i], wc_model_time_pkg::bus_mismatches[i],
+                   wc_model_time_pkg::reloads[i], wc_model_time_pkg::updates_checked[i],
+                   wc_model_time_pkg::trims_up[i], wc_model_time_pkg::trims_down[i],
+                   real'(wc_model_time_pkg::worst_distance[i]) * 1.0e6 / 1099511627776.0, trim_reads[i]);
+          check(wc_model_time_pkg::bus_mismatches[i] == 0,
+                $sformatf("instance %0d: %0d cycles of the time bus off the running copy", i,
+                          wc_model_time_pkg::bus_mismatches[i]));
+        end
     end
     if (dump_count != 0) begin
       status = $system($sformatf("python3 dv/model/check_pcap.py %s", dump_path));
@@ -869,6 +881,20 @@ module tb_wc_net;
     reg_read(i, tio_reg(d, 5), value);
     if (value != 32'(longint'(trig0_period)))
       $fatal(1, "instance %0d: TRIG_PERIOD of domain %0d reads %08h, the time I/O window does not answer", i, d, value);
+  endtask
+
+  // The trim in the domain clock STATUS against the running copy of the model. A read that an
+  // update of the copy's domain may overlap is not held to it, nor one after a reload.
+  task automatic check_trim(int i);
+    logic [31:0] value;
+    longint start = wc_model_time_pkg::copy_cycle[i];
+    logic [1:0] want;
+    reg_read(i, VCLK, value);
+    if (!wc_model_time_pkg::copy_trim_known[i] || wc_model_time_pkg::copy_update_cycle[i] + 4 >= start) return;
+    want = wc_model_time_pkg::copy_trim[i] > 0 ? 2'd1 : wc_model_time_pkg::copy_trim[i] < 0 ? 2'd3 : 2'd0;
+    trim_reads[i]++;
+    check(value[9:8] == want, $sformatf("instance %0d: STATUS trim %0d after the update in cycle %0d, model %0d", i,
+                                        value[9:8], wc_model_time_pkg::copy_update_cycle[i], want));
   endtask
 
   task automatic wait_locked(int i, logic [ND-1:0] domains, real limit_ns);
