@@ -307,10 +307,54 @@ merged, with the BMCA proper not yet merged. Each test ran once on seed 1.
        lock too, and the form that counts only steps during the reads has not
        been run to its end
 
-``net_time_error`` has not been run to its end. A short run reached 317 us of
-simulated time after 369 CPU seconds, build included, and advanced about
-2.2 us per CPU second at its end (``net_lock2`` advances 3.1), so the 14.3 ms
-or more that it simulates need about two CPU hours.
+``net_time_error`` (``make test-time``, seed 1) ran to its end on the present
+design in 5,603 CPU seconds and passed, 5,003 checks. The oscillators were at
++49.10, -48.63, +46.03 and -47.56 ppm, and the four instances locked between
+1.51 and 1.66 ms. Over the 8 ms window the worst time error of each instance,
+over its time bus, PPS edge and both triggers, was:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Time bus (worst, mean)
+     - PPS edge
+     - Triggers (worst, mean)
+     - Worst
+     - Added by the hop
+   * - 0
+     - 2.24 ns, +0.03 ns
+     - 0.27 ns
+     - 2.83 ns, +0.61 ns
+     - 2.83 ns
+     - 2.83 ns
+   * - 1
+     - 3.98 ns, -0.71 ns
+     - 1.15 ns
+     - 4.83 ns, +1.35 ns
+     - 4.83 ns
+     - 2.00 ns
+   * - 2
+     - 5.09 ns, -1.41 ns
+     - 1.33 ns
+     - 5.99 ns, +2.03 ns
+     - 5.99 ns
+     - 1.16 ns
+   * - 3
+     - 7.45 ns, -2.10 ns
+     - 1.57 ns
+     - 8.27 ns, +2.74 ns
+     - 8.27 ns
+     - 2.28 ns
+
+So the last instance stays within 8.27 ns of the grandmaster (limit 40 ns)
+and no hop adds more than 2.28 ns (limit 10 ns). The servo model agreed
+exactly on all 228 updates and tshark decoded all 2,028 frames. The mean moves
+by about 0.7 ns a hop, the bus below and the edges after the grandmaster,
+which is the cable asymmetry: the master-to-slave direction of each chain
+cable is up to 2 ns longer, and no link-delay measurement sees that. This run
+used the test body from before the trim reads, which ``net_lock2`` runs with
+the same task.
 
 The BMCA tests were then run once each on seed 1 on the integrated design.
 ``net_two_gm``, ``net_four_domains`` and ``net_path_capacity`` ran before the
@@ -361,3 +405,43 @@ script reports it.
      - passed, 364 checks: C's port towards B passive as in the model, no
        Sync or Announce from a port that is not master, every Sync relayed
        once
+
+The time tests were then run again on the present design (servo with its
+sample store, the BMCA proper and two-step origination), one seed each.
+``net_holdover`` and ``net_rate_limit`` ran before the running-copy probe was
+added, the others with it. The copy figures count every cycle in which the
+time bus was held against the running copy, and the worst distance is that of
+the copy from the formula.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``net_holdover``
+     - 1,339
+     - passed, 609 checks: trigger edges within 12.70 ns at A and 23.29 ns
+       at B over 2 ms of holdover, both locked again at 5.3 ms with no step,
+       servo model exact on 18 updates
+   * - ``net_rate_limit``
+     - 1,725
+     - passed, 490 checks, with the step check that counts only the steps
+       during the reads: B's rate within the limit on every read and at it
+       on at least 20 of 40, at least one step during the reads, servo model
+       exact on 52 updates
+   * - ``net_step``
+     - 1,051
+     - passed, 824 checks: two steps counted per instance, relock within
+       2.69 ns at A and 3.01 ns at B. Copy: 2.15 million cycles per instance,
+       none off, 3 reloads, 17 trim checks (a trim of +1 at 10 of them at A
+       and 14 at B, 0 at the others), worst distance 28.7 fs, 30 trim reads
+       each. Servo model exact on 40 updates
+   * - ``net_pulses``
+     - 1,289
+     - passed, 3,611 checks: PPS within 1.94 ns and triggers within 2.94 ns
+       of the four grandmasters, 3.26 ns after the steps, servo model exact
+       on 152 updates. Copy: 4.17 million cycles, none off, 5 reloads (the
+       first lock and the four changes of ``TIME_BUS_DOMAIN``), 37 trim
+       checks (-1 at 11, 0 at the others), worst distance 32.5 fs, 40 trim
+       reads

@@ -150,8 +150,9 @@ buffering.
 | Relay latency to idle master ports | 1.5 us | 0.80 us 1G to 1G, 0.74 us 1G to 10G, 0.34 us 10G to 1G, 0.27 us 10G to 10G (two-step) | `make test` (`latency`) |
 | Core share for nine master ports, request to last `tlast` | within 0.3 us | 58 core cycles (0.13 us), two-step; with nine one-step ports the prepare alone takes 177 to 213 cycles (0.39 to 0.47 us) | `make test` (`msg_latency`, `sync_onestep_tx`) |
 | Time error per hop at the egress pins, latency registers set from the port path latencies | 10 ns | worst 3.08 ns at A and 2.02 ns for B's hop alone (`e2e`); 3.27 ns and 2.79 ns in `latency` | `make test` (`e2e`, `latency`) |
-| Time error of a locked domain clock at the pins | 40 ns after four hops, 10 ns a hop | two instances (`net_lock2`): time bus worst 1.90 ns at A and 3.25 ns at B, PPS edge 0.17 ns and 3.43 ns, triggers 2.17 ns and 3.57 ns, so B adds at most 1.4 ns; the four-instance run (`net_time_error`) has not been run to its end | `make test` (`net_lock2`), `make test-time` |
-| Servo against the double-precision model | within the tolerances of the servo specification | exact on every update of `net_lock2` (26) and `net_origin` (22); `net_pulses` (152 updates) was exact before the servo's sample store was merged | `make test`, `make test-net` |
+| Time error of a locked domain clock at the pins | 40 ns after four hops, 10 ns a hop | four instances (`net_time_error`, 8 ms after lock, oscillators near +50 and -50 ppm in turn): the last instance within 8.27 ns (time bus 7.45 ns, PPS edge 1.57 ns, triggers 8.27 ns), the hops adding 2.83, 2.00, 1.16 and 2.28 ns (5,603 CPU seconds); two instances (`net_lock2`): time bus worst 1.90 ns at A and 3.25 ns at B, PPS edge 0.17 ns and 3.43 ns, triggers 2.17 ns and 3.57 ns, so B adds at most 1.4 ns | `make test-time` (`net_time_error`), `make test` (`net_lock2`) |
+| Time bus against the domain-clock model | within 1 ns of the formula at every cycle (domain-clock specification) | the bus equal to a model of the running copy with its trim to 2^-16 ns in every cycle (2.2 million cycles per instance in `net_step`, 4.2 million over four domains in `net_pulses`), every trim read back as the model predicts it, the copy within 33 fs of the formula | `make test-net` (`net_step`, `net_pulses`) |
+| Servo against the double-precision model | within the tolerances of the servo specification | exact on every update of `net_lock2` (26), `net_time_error` (228), `net_pulses` (152), `net_rate_limit` (52), `net_step` (40), `net_origin` (22) and `net_holdover` (18) | `make test`, `make test-net`, `make test-time` |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain and network test decodes with the expected fields | `make test` |
 | Line and branch coverage of the RTL | 90% | not measured on the current design as a whole, so not shown to be met: the passing system tests with the time I/O, domain clock and part of the sync unit tests give 77.9% of lines and 70.9% of branches under Verilator; the last full run, before this round's units, gave 97.9% and 94.9% of a smaller design; the chain tests run under Verilator (`e2e` reached asCapable on every port without error) but at about 0.31 us of simulated time per CPU second, so none ends within the 900 s run limit and the chain adds nothing yet (see `doc/verification_coverage.rst`) | `make coverage` |
 | Formal proofs | Sync and Follow_Up pairing, event-FIFO conservation | every property proved (k-induction depth 4, or PDR), run on each unit's tree before the last merges; the same properties as SVA pass in `make test` on the merged tree | `make formal` |
@@ -166,20 +167,13 @@ where they do not fail `make test`.
 - The `onestep*` chain tests (`make test-long`) wait for one-step transmit in
   the core.
 - `net_origin_onestep`: one-step transmit in `wc_msg` is not built.
-- `net_rate_limit`: the corrected test passed once, but its step check also
-  counted the steps of the first lock. The form that counts only the steps
-  during the reads has not been run to its end.
-- `net_time_error` (`make test-time`) has never run to its end. A short run
-  advanced about 2.2 us of simulated time per CPU second, so its 14.3 ms need
-  about two CPU hours.
 
 The eight BMCA network tests of `make test-net` (`net_two_gm`, `net_gm_loss`,
 `net_ring`, `net_path_trace`, `net_path_capacity`, `net_neighbor`,
 `net_four_domains`, `net_mixed`) and `net_origin` passed on the final tree,
-one seed each. `net_holdover`, `net_step`, `net_pulses` and `net_events`
-passed with the present network testbench on the design from before the
-servo's sample store and the BMCA and origination changes were merged, and
-have not been run again since.
+one seed each. `net_holdover`, `net_step`, `net_pulses`, `net_events`,
+`net_rate_limit` and `net_time_error` passed on it too, one seed each
+(see `doc/verification_network.rst`).
 
 Open items that are not test failures:
 
@@ -200,8 +194,12 @@ Open items that are not test failures:
 - No test loads the origination anchor into the Sync context while the anchor
   changes in the cycle before the loader's drain step, which is why mutant
   m202 survives and is waived.
-- The time-bus trim is checked by the unit tests over 1.6 million cycles; a
-  holdover of hours at the pins has not been simulated.
+- Every servo update of the time-bus domain is a trim check, and the network
+  time tests hold every one against a model of the running copy. A span in
+  which the trim shows at the pins (1 ns of drift takes 2^41 cycles, about 81
+  minutes) is checked only by the unit test over 1.6 million cycles; a
+  holdover of hours, or even one re-anchor slot of 2^26 cycles, has not been
+  simulated at the pins.
 - Synthesis reports reads by a 4-bit port index into ten-entry arrays (SV-276
   warnings in `make elab`); they are in range by construction but give unknown
   values in simulation if an index were ever out of range.
