@@ -445,3 +445,8 @@ the copy from the formula.
        first lock and the four changes of ``TIME_BUS_DOMAIN``), 37 trim
        checks (-1 at 11, 0 at the others), worst distance 32.5 fs, 40 trim
        reads
+   * - ``net_events``
+     - 316
+     - passed, 224 checks: 16 and then 64 event timestamps equal to the
+       model's, four events dropped and counted, the empty read. Copy:
+       594,404 cycles, none off, 5 trim checks, worst distance 19.8 fs
