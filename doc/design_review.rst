@@ -110,7 +110,10 @@ reading.
        The servo re-anchors every valid domain at least every four slots of
        2^26 cycles, holdover and grandmaster included, and each re-anchor is a
        trim check. A holdover of hours at the pins has not been simulated, and
-       no network run reaches a re-anchor, so none shows a trim.
+       no network run reaches a periodic re-anchor. Every sample update of the
+       time-bus domain is a trim check too, and the network time tests hold
+       each trim, read back from ``STATUS``, and the bus in every cycle
+       against a model of the running copy (``net_step``, ``net_pulses``).
    * - R2-2
      - Link down or a port reset while the MAC holds ``tready`` low in the
        middle of a frame. The slots were released at once, ``tvalid`` fell
