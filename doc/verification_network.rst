@@ -408,8 +408,8 @@ script reports it.
 
 The time tests were then run again on the present design (servo with its
 sample store, the BMCA proper and two-step origination), one seed each.
-``net_holdover`` and ``net_rate_limit`` ran before the running-copy probe was
-added, the others with it. The copy figures count every cycle in which the
+The first ``net_holdover`` run and ``net_rate_limit`` ran before the
+running-copy probe was added, the others with it. The copy figures count every cycle in which the
 time bus was held against the running copy, and the worst distance is that of
 the copy from the formula.
 
@@ -424,6 +424,12 @@ the copy from the formula.
      - passed, 609 checks: trigger edges within 12.70 ns at A and 23.29 ns
        at B over 2 ms of holdover, both locked again at 5.3 ms with no step,
        servo model exact on 18 updates
+   * - ``net_holdover`` with the probe
+     - 1,301
+     - passed, 691 checks, the same edges and relock. Copy: 2.2 million
+       cycles per instance, none off, 8 trim checks each (+1 at 0 of them at
+       A and 5 at B), worst distance 22.4 fs, and 40 trim reads each, all
+       through the holdover, where the trim of the last update holds
    * - ``net_rate_limit``
      - 1,725
      - passed, 490 checks, with the step check that counts only the steps
@@ -445,6 +451,13 @@ the copy from the formula.
        first lock and the four changes of ``TIME_BUS_DOMAIN``), 37 trim
        checks (-1 at 11, 0 at the others), worst distance 32.5 fs, 40 trim
        reads
+   * - ``net_lock2``
+     - 1,088
+     - passed, 543 checks, with the trim reads: time bus worst 1.90 ns at A
+       and 3.25 ns at B, PPS edge 0.17 and 3.43 ns, triggers 2.17 and
+       3.57 ns, as before. Copy: 1.38 million cycles per instance, none off,
+       12 trim checks each (+1 at 7 at A and 12 at B), worst distance 37.1 fs,
+       60 trim reads each
    * - ``net_events``
      - 316
      - passed, 224 checks: 16 and then 64 event timestamps equal to the
