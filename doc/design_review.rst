@@ -113,7 +113,8 @@ reading.
        no network run reaches a periodic re-anchor. Every sample update of the
        time-bus domain is a trim check too, and the network time tests hold
        each trim, read back from ``STATUS``, and the bus in every cycle
-       against a model of the running copy (``net_step``, ``net_pulses``).
+       against a model of the running copy (``net_lock2``, ``net_step``,
+       ``net_pulses``, and ``net_holdover`` through 2 ms of holdover).
    * - R2-2
      - Link down or a port reset while the MAC holds ``tready`` low in the
        middle of a frame. The slots were released at once, ``tvalid`` fell
