@@ -176,7 +176,9 @@ test alone from ``dv/net/tests_time.list``.
        port. Both lock, then 1.5 ms of time bus, PPS and trigger edges at the
        pins against the grandmaster, and the servo model on every update. The
        window runs on past the grandmaster's second if it ends before, and
-       every instance must show its PPS edge and 100 time-bus samples.
+       every instance must show its PPS edge and 100 time-bus samples. The
+       trim is read every 25 us, and every instance must show four trim
+       checks and ten trim reads.
    * - ``net_time_error``
      - The same with four instances (one 10G hop), oscillators alternating near
        +50 and -50 ppm, for 8 ms. The last instance stays within 40 ns and no
@@ -184,8 +186,8 @@ test alone from ``dv/net/tests_time.list``.
    * - ``net_holdover``
      - The grandmaster stops. Holdover and the lock change are raised,
        ``time_valid`` falls, the pulse edges stay within 40 ns for 2 ms, and
-       the time bus follows the formula throughout.
-       When it returns, the instances lock again without a step.
+       the time bus follows the formula and the running copy throughout, and
+       the trim of the last update holds. When it returns, the instances lock again without a step.
    * - ``net_step``
      - The grandmaster jumps 4 us forward and back. Each instance steps twice,
        counts both in block counter 250, raises ``IRQ_STEP``, loses and
