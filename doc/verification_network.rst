@@ -460,6 +460,12 @@ the copy from the formula.
        3.57 ns, as before. Copy: 1.38 million cycles per instance, none off,
        12 trim checks each (+1 at 7 at A and 12 at B), worst distance 37.1 fs,
        60 trim reads each
+   * - ``net_origin``
+     - 1,109
+     - passed, 736 checks, with the probe: B's trigger edges within 3.04 ns
+       of A's, servo model exact on 22 updates. Copy: 1.8 million cycles per
+       instance, none off, A's bus running on through its time as
+       grandmaster with no update (4 trim checks before), B's 16
    * - ``net_events``
      - 316
      - passed, 224 checks: 16 and then 64 event timestamps equal to the
