@@ -460,6 +460,11 @@ the copy from the formula.
        3.57 ns, as before. Copy: 1.38 million cycles per instance, none off,
        12 trim checks each (+1 at 7 at A and 12 at B), worst distance 37.1 fs,
        60 trim reads each
+   * - ``net_rate_limit`` with the probe
+     - 1,678
+     - passed, 492 checks. Copy: 2.8 million cycles per instance, none off,
+       B reloaded at its first step and at the two steps that its held rate
+       forces, 23 trim checks at B and 25 at A, worst distance 40.5 fs
    * - ``net_origin``
      - 1,109
      - passed, 736 checks, with the probe: B's trigger edges within 3.04 ns

@@ -151,7 +151,7 @@ buffering.
 | Core share for nine master ports, request to last `tlast` | within 0.3 us | 58 core cycles (0.13 us), two-step; with nine one-step ports the prepare alone takes 177 to 213 cycles (0.39 to 0.47 us) | `make test` (`msg_latency`, `sync_onestep_tx`) |
 | Time error per hop at the egress pins, latency registers set from the port path latencies | 10 ns | worst 3.08 ns at A and 2.02 ns for B's hop alone (`e2e`); 3.27 ns and 2.79 ns in `latency` | `make test` (`e2e`, `latency`) |
 | Time error of a locked domain clock at the pins | 40 ns after four hops, 10 ns a hop | four instances (`net_time_error`, 8 ms after lock, oscillators near +50 and -50 ppm in turn): the last instance within 8.27 ns (time bus 7.45 ns, PPS edge 1.57 ns, triggers 8.27 ns), the hops adding 2.83, 2.00, 1.16 and 2.28 ns (5,603 CPU seconds); two instances (`net_lock2`): time bus worst 1.90 ns at A and 3.25 ns at B, PPS edge 0.17 ns and 3.43 ns, triggers 2.17 ns and 3.57 ns, so B adds at most 1.4 ns | `make test-time` (`net_time_error`), `make test` (`net_lock2`) |
-| Time bus against the domain-clock model | within 1 ns of the formula at every cycle (domain-clock specification) | the bus equal to a model of the running copy with its trim to 2^-16 ns in every cycle (2.2 million cycles per instance in `net_step`, 4.2 million over four domains in `net_pulses`), every trim read back as the model predicts it (60 reads per instance in `net_lock2`), the copy within 38 fs of the formula | `make test` (`net_lock2`), `make test-net` (`net_step`, `net_pulses`) |
+| Time bus against the domain-clock model | within 1 ns of the formula at every cycle (domain-clock specification) | the bus equal to a model of the running copy with its trim to 2^-16 ns in every cycle (2.2 million cycles per instance in `net_step`, 4.2 million over four domains in `net_pulses`), every trim read back as the model predicts it (60 reads per instance in `net_lock2`), the copy within 41 fs of the formula (`net_rate_limit`) | `make test` (`net_lock2`), `make test-net` (`net_step`, `net_pulses`) |
 | Servo against the double-precision model | within the tolerances of the servo specification | exact on every update of `net_lock2` (26), `net_time_error` (228), `net_pulses` (152), `net_rate_limit` (52), `net_step` (40), `net_origin` (22) and `net_holdover` (18) | `make test`, `make test-net`, `make test-time` |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain and network test decodes with the expected fields | `make test` |
 | Line and branch coverage of the RTL | 90% | not measured on the current design as a whole, so not shown to be met: the passing system tests with the time I/O, domain clock and part of the sync unit tests give 77.9% of lines and 70.9% of branches under Verilator; the last full run, before this round's units, gave 97.9% and 94.9% of a smaller design; the chain tests run under Verilator (`e2e` reached asCapable on every port without error) but at about 0.31 us of simulated time per CPU second, so none ends within the 900 s run limit and the chain adds nothing yet (see `doc/verification_coverage.rst`) | `make coverage` |
