@@ -463,8 +463,8 @@ the copy from the formula.
    * - ``net_rate_limit`` with the probe
      - 1,678
      - passed, 492 checks. Copy: 2.8 million cycles per instance, none off,
-       B reloaded at its first step and at the two steps that its held rate
-       forces, 23 trim checks at B and 25 at A, worst distance 40.5 fs
+       B reloaded at each of its three steps (the first lock and those that its
+       held rate forces), 23 trim checks at B and 25 at A, worst distance 40.5 fs
    * - ``net_origin``
      - 1,109
      - passed, 736 checks, with the probe: B's trigger edges within 3.04 ns
