@@ -63,6 +63,22 @@ whose ``now`` reaches the edge, with 0.02 ns of slack), the time-bus value of
 every cycle and the timestamp of an event. Edges within 10 us plus two periods
 after a step are not held to their cycle, as the time I/O page allows.
 
+``wc_net_vclk_probe``, bound to ``wc_vclk`` in the same file list, keeps the
+running copy of the time-bus domain as the domain-clock page defines it, with
+40 fraction bits. A step or a change of domain reloads it with ``{Ad',
+24'h0}``. Every other update of its domain gives it the increment of the new
+rate, computed from ``regs.lclk_increment`` and the update's rate, and a trim
+from the copy cut to 16 bits against ``Ad'``, added from the second cycle
+after the update. In every cycle in which ``bus_valid`` is high, ``bus_time``
+must equal this copy cut to 16 bits within one unit of 2^-16 ns, which only
+leaves room for the cycle in which the trim joins the increment. ``bus_valid``
+must be high exactly while the copy holds the selected domain, except in the
+three cycles after a reload. The time tests read the trim back from the
+domain-clock ``STATUS`` every 25 us (every 50 us in holdover) and compare it
+with the model's trim for the last update. A read within four cycles of an
+update is not compared, and neither is one after a reload, for which the page
+gives no trim.
+
 Time at the pins is also measured against the grandmaster's ideal time, which
 every node shares. Each rising edge of ``pps_out`` and ``trigger_out`` must be the
 next point of its schedule ``S + kP``, its pulse must be ``W`` wide within
@@ -160,7 +176,9 @@ test alone from ``dv/net/tests_time.list``.
        port. Both lock, then 1.5 ms of time bus, PPS and trigger edges at the
        pins against the grandmaster, and the servo model on every update. The
        window runs on past the grandmaster's second if it ends before, and
-       every instance must show its PPS edge and 100 time-bus samples.
+       every instance must show its PPS edge and 100 time-bus samples. The
+       trim is read every 25 us, and every instance must show four trim
+       checks and ten trim reads.
    * - ``net_time_error``
      - The same with four instances (one 10G hop), oscillators alternating near
        +50 and -50 ppm, for 8 ms. The last instance stays within 40 ns and no
@@ -168,8 +186,8 @@ test alone from ``dv/net/tests_time.list``.
    * - ``net_holdover``
      - The grandmaster stops. Holdover and the lock change are raised,
        ``time_valid`` falls, the pulse edges stay within 40 ns for 2 ms, and
-       the time bus follows the formula throughout.
-       When it returns, the instances lock again without a step.
+       the time bus follows the formula and the running copy throughout, and
+       the trim of the last update holds. When it returns, the instances lock again without a step.
    * - ``net_step``
      - The grandmaster jumps 4 us forward and back. Each instance steps twice,
        counts both in block counter 250, raises ``IRQ_STEP``, loses and
@@ -207,9 +225,19 @@ Limits
 The BMCA model gives the settled state only. Transients (the order in which
 roles change, Announces sent while the network settles) are not predicted, so
 Announce and Sync contents are checked only after a settling time of 1.5 to
-2 ms. The time-bus trim is not exercised here: the
-periodic re-anchor comes every 2^26 cycles (0.15 s), far beyond the few
-milliseconds a network test simulates. Holdover is not modeled by the servo
+2 ms.
+
+Every servo update of the time-bus domain that is not a step is a trim check,
+so a locked run checks one trim per Sync interval and instance. What no run
+reaches is a span in which the trim shows at the pins. The rounded increment
+leaves the exact line by at most 2^-41 ns a cycle, which is 5 x 10^-8 ns over
+a Sync interval of 2^-12 s and 1 ns only after 2^41 cycles (81 minutes at
+450 MHz). In holdover the periodic re-anchor, which is then the only check,
+comes after one to four slots of 2^26 cycles (0.15 to 0.6 s), and these runs
+advance 2.2 to 3.1 us of simulated time per CPU second, so a single slot would
+take 13 to 19 CPU hours. The trim decisions and the copy are therefore checked
+exactly by the running copy above, and the long span only by the domain-clock
+unit test ``vclk_trim``. Holdover is not modeled by the servo
 model, which has no view of ``gm_change`` and ``sync_timeout``. A PPS edge
 comes once a simulated second, so a run shows at most one per domain, and no
 test has one after a step. The triggers cover the schedule rules across
@@ -281,10 +309,54 @@ merged, with the BMCA proper not yet merged. Each test ran once on seed 1.
        lock too, and the form that counts only steps during the reads has not
        been run to its end
 
-``net_time_error`` has not been run to its end. A short run reached 317 us of
-simulated time after 369 CPU seconds, build included, and advanced about
-2.2 us per CPU second at its end (``net_lock2`` advances 3.1), so the 14.3 ms
-or more that it simulates need about two CPU hours.
+``net_time_error`` (``make test-time``, seed 1) ran to its end on the present
+design in 5,603 CPU seconds and passed, 5,003 checks. The oscillators were at
++49.10, -48.63, +46.03 and -47.56 ppm, and the four instances locked between
+1.51 and 1.66 ms. Over the 8 ms window the worst time error of each instance,
+over its time bus, PPS edge and both triggers, was:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Time bus (worst, mean)
+     - PPS edge
+     - Triggers (worst, mean)
+     - Worst
+     - Added by the hop
+   * - 0
+     - 2.24 ns, +0.03 ns
+     - 0.27 ns
+     - 2.83 ns, +0.61 ns
+     - 2.83 ns
+     - 2.83 ns
+   * - 1
+     - 3.98 ns, -0.71 ns
+     - 1.15 ns
+     - 4.83 ns, +1.35 ns
+     - 4.83 ns
+     - 2.00 ns
+   * - 2
+     - 5.09 ns, -1.41 ns
+     - 1.33 ns
+     - 5.99 ns, +2.03 ns
+     - 5.99 ns
+     - 1.16 ns
+   * - 3
+     - 7.45 ns, -2.10 ns
+     - 1.57 ns
+     - 8.27 ns, +2.74 ns
+     - 8.27 ns
+     - 2.28 ns
+
+So the last instance stays within 8.27 ns of the grandmaster (limit 40 ns)
+and no hop adds more than 2.28 ns (limit 10 ns). The servo model agreed
+exactly on all 228 updates and tshark decoded all 2,028 frames. The mean moves
+by about 0.7 ns a hop, the bus below and the edges after the grandmaster,
+which is the cable asymmetry: the master-to-slave direction of each chain
+cable is up to 2 ns longer, and no link-delay measurement sees that. This run
+used the test body from before the trim reads, which ``net_lock2`` runs with
+the same task.
 
 The BMCA tests were then run once each on seed 1 on the integrated design.
 ``net_two_gm``, ``net_four_domains`` and ``net_path_capacity`` ran before the
@@ -335,3 +407,72 @@ script reports it.
      - passed, 364 checks: C's port towards B passive as in the model, no
        Sync or Announce from a port that is not master, every Sync relayed
        once
+
+The time tests were then run again on the present design (servo with its
+sample store, the BMCA proper and two-step origination), one seed each.
+The first ``net_holdover`` run and ``net_rate_limit`` ran before the
+running-copy probe was added, the others with it. The copy figures count every cycle in which the
+time bus was held against the running copy, and the worst distance is that of
+the copy from the formula.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``net_holdover``
+     - 1,339
+     - passed, 609 checks: trigger edges within 12.70 ns at A and 23.29 ns
+       at B over 2 ms of holdover, both locked again at 5.3 ms with no step,
+       servo model exact on 18 updates
+   * - ``net_holdover`` with the probe
+     - 1,301
+     - passed, 691 checks, the same edges and relock. Copy: 2.2 million
+       cycles per instance, none off, 8 trim checks each (+1 at 0 of them at
+       A and 5 at B), worst distance 22.4 fs, and 40 trim reads each, all
+       through the holdover, where the trim of the last update holds
+   * - ``net_rate_limit``
+     - 1,725
+     - passed, 490 checks, with the step check that counts only the steps
+       during the reads: B's rate within the limit on every read and at it
+       on at least 20 of 40, at least one step during the reads, servo model
+       exact on 52 updates
+   * - ``net_step``
+     - 1,051
+     - passed, 824 checks: two steps counted per instance, relock within
+       2.69 ns at A and 3.01 ns at B. Copy: 2.15 million cycles per instance,
+       none off, 3 reloads, 17 trim checks (a trim of +1 at 10 of them at A
+       and 14 at B, 0 at the others), worst distance 28.7 fs, 30 trim reads
+       each. Servo model exact on 40 updates
+   * - ``net_pulses``
+     - 1,289
+     - passed, 3,611 checks: PPS within 1.94 ns and triggers within 2.94 ns
+       of the four grandmasters, 3.26 ns after the steps, servo model exact
+       on 152 updates. Copy: 4.17 million cycles, none off, 5 reloads (the
+       first lock and the four changes of ``TIME_BUS_DOMAIN``), 37 trim
+       checks (-1 at 11, 0 at the others), worst distance 32.5 fs, 40 trim
+       reads
+   * - ``net_lock2``
+     - 1,088
+     - passed, 543 checks, with the trim reads: time bus worst 1.90 ns at A
+       and 3.25 ns at B, PPS edge 0.17 and 3.43 ns, triggers 2.17 and
+       3.57 ns, as before. Copy: 1.38 million cycles per instance, none off,
+       12 trim checks each (+1 at 7 at A and 12 at B), worst distance 37.1 fs,
+       60 trim reads each
+   * - ``net_rate_limit`` with the probe
+     - 1,678
+     - passed, 492 checks. Copy: 2.8 million cycles per instance, none off,
+       B reloaded at each of its three steps (the first lock and those that its
+       held rate forces), 23 trim checks at B and 25 at A, worst distance 40.5 fs
+   * - ``net_origin``
+     - 1,109
+     - passed, 736 checks, with the probe: B's trigger edges within 3.04 ns
+       of A's, servo model exact on 22 updates. Copy: 1.8 million cycles per
+       instance, none off, A's bus running on through its time as
+       grandmaster with no update (4 trim checks before), B's 16
+   * - ``net_events``
+     - 316
+     - passed, 224 checks: 16 and then 64 event timestamps equal to the
+       model's, four events dropped and counted, the empty read. Copy:
+       594,404 cycles, none off, 5 trim checks, worst distance 19.8 fs
