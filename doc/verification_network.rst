@@ -93,11 +93,58 @@ Tests
 -----
 
 Log intervals are -12 (244 us) for Sync, Announce, Signaling and Pdelay_Req.
-Each network run simulates several milliseconds of two to four instances and
-takes over ten CPU minutes, so ``make test`` runs only ``dv/net/tests.list``
-(the BMCA model check and ``net_lock2``). ``make test-net`` runs the others
-from ``dv/net/tests_long.list``, and ``make test-time`` runs the time-error
-test alone from ``dv/net/tests_time.list``.
+The simulator advances about 3 to 4 us of a network per CPU second, so a test
+of several milliseconds takes 10 to 25 CPU minutes. Every test therefore has a
+long form in ``dv/net/tests_long.list`` (``make test-net``) and a short form,
+named with ``_short``, in ``dv/net/tests.list``, which ``make test`` and CI run.
+The short form makes the same checks over fewer Syncs or a shorter window. The
+lengths are plusargs whose defaults are the long form's figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 17 17
+
+   * - Plusarg
+     - Sets
+     - Long form
+     - Short form
+   * - ``+syncs``
+     - Syncs of the grandmaster before the checks in ``net_two_gm``,
+       ``net_gm_loss``, ``net_ring`` and ``net_mixed``, and rounds of four
+       Syncs in ``net_dr1`` and ``net_four_domains`` (half of them behind
+       maximum-size frames). The relay checks count what was sent.
+     - 6, 6, 6, 5, 16, 12
+     - 3, 3, 3, 3, 4, 4
+   * - ``+settle_us``
+     - Wait from the model's settling to the first role check, in the BMCA
+       tests. The waits after a change in the middle of a test stay.
+     - 0.5 ms (``net_dr1``), 2 ms (``net_neighbor``, ``net_four_domains``),
+       1.5 ms (the others)
+     - 1 ms in ``net_two_gm``, ``net_mixed``, ``net_neighbor``,
+       ``net_path_trace`` and ``net_path_capacity``
+   * - ``+window_us``
+     - Measuring window: time error in ``net_lock2``, holdover in
+       ``net_holdover``, relock in ``net_step``, origination in
+       ``net_origin``, the last window of ``net_pulses``, and the rate reads
+       of ``net_rate_limit`` (one per 122 us). The floors on trigger edges
+       follow the window (W/100 - 5 edges of 100 us in a window of W us, and
+       half of the rate reads at the limit).
+     - 1.5, 2, 1.5, 2, 1 and 4.9 ms
+     - 0.5, 1, 0.5, 1, 0.5 and 3.7 ms
+   * - ``+second_at_us``
+     - Grandmaster second, whose PPS edge every instance must show, in
+       ``net_lock2`` and ``net_pulses``
+     - 3 ms, 5 ms
+     - 3 ms, 3.5 ms
+
+Settling, asCapable at the second Pdelay exchange and the lock (1.5 ms for one
+instance in ``net_events``) take most of a short form and are not shortened,
+since the gains, thresholds and intervals are what the tests exercise.
+``net_events`` has only one form, in ``dv/net/tests.list``, because its lock is
+nearly all of it. The short form of ``net_time_error`` is ``net_lock2_short``,
+the same test with two instances; ``make test-time`` runs the four. While
+one-step transmit is not built, ``net_origin_onestep`` stays in ``make test-net``
+only, as the one-step chain tests stay in ``make test-long``.
 
 .. list-table::
    :header-rows: 1

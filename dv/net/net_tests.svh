@@ -59,7 +59,7 @@
   // DR-1: four domains' Syncs and Follow_Ups onto one 1G master port, idle and then behind
   // maximum-size frames. Node k is the grandmaster of domain k on port k of A.
   task automatic test_dr1();
-    int rounds = 16;
+    int rounds = syncs > 0 ? syncs : 16;
     int value;
     for (int k = 0; k < 4; k++) begin
       cable_node(k, 0, k);
@@ -102,6 +102,7 @@
   // (external, grandmaster node 1) keeps relaying throughout.
   task automatic test_two_gm(bit lose);
     int count_before;
+    int count = syncs > 0 ? syncs : 6;
     cable_node(0, 0, 0);
     cable_node(1, 0, 1);
     cable_dut(0, 4, 1, 4);
@@ -121,11 +122,11 @@
     settle_model(1.5ms);
     check_roles();
     fork
-      gm_syncs(0, 0, 6, 244us);
-      if (lose) gm_syncs(1, 1, 6, 244us);
+      gm_syncs(0, 0, count, 244us);
+      if (lose) gm_syncs(1, 1, count, 244us);
     join
     #50us;
-    check_relayed_model(0, 5);
+    check_relayed_model(0, count - 1);
     if (lose) begin
       count_before = received[0][1][1][T_SYNC];
       for (int i = 0; i < 2; i++) reg_write(i, R_IRQ_STATUS, '1);
@@ -179,6 +180,7 @@
 
   // Ring of three instances under one grandmaster: one port passive, nothing circulates
   task automatic test_ring();
+    int count = syncs > 0 ? syncs : 6;
     cable_node(0, 0, 0);
     cable_dut(0, 4, 1, 4);
     cable_dut(1, 5, 2, 5);
@@ -189,9 +191,9 @@
     wait_as_capable(0, 10'h031);
     settle_model(1.5ms);
     check_roles();
-    gm_syncs(0, 0, 6, 244us);
+    gm_syncs(0, 0, count, 244us);
     #50us;
-    check_relayed_model(0, 6);
+    check_relayed_model(0, count);
     for (int i = 0; i < 3; i++)
       for (int p = 0; p < NP; p++)
         if (model.systems[i].role[0][p] == ROLE_PASSIVE)
@@ -338,7 +340,7 @@
   // Four domains at once, each with its own grandmaster on its own port of A, and two
   // cables between A and B so that B has a passive port in every domain
   task automatic test_four_domains();
-    int rounds = 12;
+    int rounds = syncs > 0 ? syncs : 12;
     int value;
     for (int k = 0; k < 4; k++) begin
       cable_node(k, 0, k);
@@ -386,6 +388,7 @@
 
   // Domain 0 under the BMCA and domain 1 under external configuration, side by side
   task automatic test_mixed();
+    int count = syncs > 0 ? syncs : 5;
     cable_node(0, 0, 0);
     cable_node(1, 0, 1);
     cable_dut(0, 4, 1, 4);
@@ -400,11 +403,11 @@
     settle_model(1.5ms);
     check_roles();
     fork
-      gm_syncs(0, 0, 5, 244us);
-      gm_syncs(1, 1, 5, 244us);
+      gm_syncs(0, 0, count, 244us);
+      gm_syncs(1, 1, count, 244us);
     join
-    check_relayed(0, 0, 0, 10'h010, 5);
-    check_relayed(0, 1, 1, 10'h010, 5);
+    check_relayed(0, 0, 0, 10'h010, count);
+    check_relayed(0, 1, 1, 10'h010, count);
     finish(20);
   endtask
 
@@ -503,6 +506,7 @@
   // the first sample after the return takes them out without a step
   task automatic test_holdover();
     logic [31:0] status, irq, steps_before, steps_after;
+    real hold_ns = window_us > 0 ? window_us * 1000.0 : 2.0e6;
     node_epoch = (3001 * NS_PER_SEC - 9_000_000) * SCALE;
     chain_up(2, 0);
     for (int i = 0; i < 2; i++) wait_locked(i, 4'h1, 8.0e6);
@@ -522,12 +526,12 @@
       bus_sampling[i] = 1;
       bus_check_always[i] = 1;
     end
-    #2ms;
+    #(hold_ns);
     report_time("holdover");
     check(model_bus_checked >= 100 && model_bus_errors == 0,
           $sformatf("time bus against the formula: %0d samples, %0d off", model_bus_checked, model_bus_errors));
     for (int i = 0; i < 2; i++)
-      check(stat_n[i][0][SRC_TRIG0] >= 15 && worst_of(i, 0) <= 40.0,
+      check(stat_n[i][0][SRC_TRIG0] >= int'(hold_ns / 100_000.0) - 5 && worst_of(i, 0) <= 40.0,
             $sformatf("instance %0d in holdover: %0d edges, worst error %0.2f ns", i, stat_n[i][0][SRC_TRIG0], worst_of(i, 0)));
     measure_from = 1.0e30;
     gm_sync_loop(0, 0);
@@ -568,7 +572,7 @@
     clear_stats();
     for (int i = 0; i < 2; i++) wait_locked(i, 4'h1, 4.0e6);
     measure_from = $realtime + 200us;
-    #1.5ms;
+    #(window_us > 0 ? window_us * 1000.0 : 1.5e6);
     report_time("after the steps");
     check(worst_of(1, 0) <= 40.0, $sformatf("worst error %0.2f ns after relock", worst_of(1, 0)));
     finish(10);
@@ -579,6 +583,7 @@
   task automatic test_rate_limit();
     logic [31:0] rate, steps, steps_before;
     int at_limit = 0;
+    int reads = window_us > 0 ? window_us / 122 : 40;
     use_ppm_of = 1;
     ppm_of = '{0.0, 60.0, 0.0, 0.0};
     node_epoch = (3001 * NS_PER_SEC - 9_000_000) * SCALE;
@@ -591,7 +596,7 @@
     // The new limit applies from the next update, one Sync interval away at most
     #300us;
     reg_read(1, S_STEP_COUNT, steps_before);
-    repeat (40) begin
+    repeat (reads) begin
       #122us;
       reg_read(1, VCLK + 16'h28, rate);
       check($signed(rate) <= rate_limit && $signed(rate) >= -rate_limit,
@@ -599,12 +604,12 @@
       if ($signed(rate) == rate_limit || $signed(rate) == -rate_limit) at_limit++;
     end
     reg_read(1, S_STEP_COUNT, steps);
-    check(at_limit >= 20, $sformatf("the rate sat at the limit in only %0d of 40 reads", at_limit));
+    check(at_limit >= reads / 2, $sformatf("the rate sat at the limit in only %0d of %0d reads", at_limit, reads));
     // 50 ppm of drift carries the offset from the lock threshold across the step threshold
     // within 3 ms, and STEP_COUNT also holds the steps of the first lock, so only the reads count
     check(16'(steps[15:0] - steps_before[15:0]) >= 1,
-          $sformatf("instance 1 took %0d steps in 4.9 ms with its rate held at the limit",
-                    16'(steps[15:0] - steps_before[15:0])));
+          $sformatf("instance 1 took %0d steps in %0.1f ms with its rate held at the limit",
+                    16'(steps[15:0] - steps_before[15:0]), reads * 0.122));
     finish(10);
   endtask
 
@@ -619,7 +624,8 @@
   endtask
 
   task automatic test_pulses();
-    node_epoch = (3001 * NS_PER_SEC - 5_000_000) * SCALE;
+    real second_ns = second_at_us > 0 ? second_at_us * 1000.0 : 5.0e6;
+    node_epoch = (3001 * NS_PER_SEC - longint'(second_ns)) * SCALE;
     cycle_limit = 9_000_000;
     for (int k = 0; k < 4; k++) begin
       cable_node(k, 0, k);
@@ -637,9 +643,9 @@
     measure_from = $realtime + 100us;
     bus_sampling[0] = 1;
     #2ms;
-    // The grandmasters reach their second at 5 ms of simulated time
-    check(measure_from < 5.0e6, "the domains locked after the PPS second, so no PPS edge was measured");
-    if ($realtime < 5.3e6) #(5.3e6 - $realtime);
+    // The grandmasters reach their second at second_ns of simulated time
+    check(measure_from < second_ns, "the domains locked after the PPS second, so no PPS edge was measured");
+    if ($realtime < second_ns + 300_000.0) #(second_ns + 300_000.0 - $realtime);
     report_time("four domains");
     for (int d = 0; d < 4; d++)
       check(worst_of(0, d) <= 40.0 && stat_n[0][d][SRC_TRIG1] >= 30,
@@ -674,7 +680,7 @@
     last_k[0][3] = '{-1, -1, -1};
     clear_stats();
     measure_from = $realtime + 100us;
-    #1ms;
+    #(window_us > 0 ? window_us * 1000.0 : 1.0e6);
     report_time("after the steps");
     for (int d = 0; d < 4; d++)
       check(worst_of(0, d) <= 40.0, $sformatf("domain %0d worst error %0.2f ns after the steps", d, worst_of(0, d)));
@@ -778,6 +784,7 @@
     int matched = 0;
     int syncs_before, relayed_before, one_step_before;
     int valid_low = 0;
+    int origin_us = window_us > 0 ? window_us : 2000;
     real worst = 0.0;
     longint edge_index;
     node_epoch = (3001 * NS_PER_SEC - 9_000_000) * SCALE;
@@ -810,7 +817,7 @@
     origin_rise[0].delete();
     origin_rise[1].delete();
     bus_sampling[0] = 1;
-    repeat (2000) begin
+    repeat (origin_us) begin
       #1us;
       if (!inst[0].h.time_valid) valid_low++;
     end
@@ -824,8 +831,8 @@
         end
       while (origin_rise[1].next(edge_index));
     $display("[time] B against A: %0d trigger edges, worst %0.2f ns", matched, worst);
-    check(matched >= 15 && worst <= 10.0, $sformatf("B's edges: %0d matched, worst %0.2f ns from A's", matched, worst));
-    check(valid_low == 0, $sformatf("A's time_valid was low in %0d of 2000 samples as grandmaster", valid_low));
+    check(matched >= origin_us / 100 - 5 && worst <= 10.0, $sformatf("B's edges: %0d matched, worst %0.2f ns from A's", matched, worst));
+    check(valid_low == 0, $sformatf("A's time_valid was low in %0d of %0d samples as grandmaster", valid_low, origin_us));
     reg_read(1, S_STEP_COUNT, steps_after);
     check(steps_after == steps_before, "B stepped when A became grandmaster");
     check(model_bus_checked >= 100 && model_bus_errors == 0,
@@ -849,8 +856,8 @@
       "neighbor": test_neighbor();
       "four_domains": test_four_domains();
       "mixed": test_mixed();
-      "lock2": test_time_error(2, 1.5e6, 1);
-      "time_error": test_time_error(4, 8.0e6, 1);
+      "lock2": test_time_error(2, window_us > 0 ? window_us * 1000.0 : 1.5e6, 1);
+      "time_error": test_time_error(4, window_us > 0 ? window_us * 1000.0 : 8.0e6, 1);
       "holdover": test_holdover();
       "step": test_step();
       "rate_limit": test_rate_limit();

@@ -16,6 +16,11 @@ module tb_wc_net;
 
   string test = "dr1";
   int log_interval = -12;
+
+  // Lengths a short form may set; zero keeps the test's own figure
+  int syncs = 0;
+  int settle_us = 0;
+  int window_us = 0;
   int failures = 0;
   int checks = 0;
   string dump_path;
@@ -636,6 +641,7 @@ module tb_wc_net;
   endtask
 
   task automatic settle_model(real wait_ns);
+    if (settle_us > 0 && wait_ns > 0) wait_ns = settle_us * 1000.0;
     check(model.settle(), "the BMCA model did not settle");
     for (int d = 0; d < ND; d++) model.print(d);
     #(wait_ns);
@@ -913,6 +919,9 @@ module tb_wc_net;
 
   initial begin
     void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("syncs=%d", syncs));
+    void'($value$plusargs("settle_us=%d", settle_us));
+    void'($value$plusargs("window_us=%d", window_us));
     void'($system("mkdir -p build/net/dump"));
     for (int k = 0; k < 1000; k++)
       if ($system($sformatf("mkdir build/net/dump/%s_%0d 2>/dev/null", test, k)) == 0) begin
