@@ -421,7 +421,9 @@ A survivor is accepted in one of two ways:
   that holds the line, and every run repeats the equivalence proof of that
   module of the mutated copy against the tree (``tools/README.rst`` names the
   tool). The row passes only when the proof passes. A difference, no answer,
-  a refused input or a search over 300 seconds fails the row.
+  a refused input or a search over 300 seconds fails the row. An equivalent
+  copy cannot fail a test, so such a row runs its proof first and its tests
+  only when the proof does not pass.
 - It is waived. The row is listed in ``dv/mutants/waivers.tsv`` with a reason
   and no proof. At most two rows may be waived, and a row may not be both
   waived and proved.
@@ -462,7 +464,8 @@ loader's drain step, which no test reaches.
      - 14 to 15 s
 
 The run times are the range over three runs each on a loaded machine, and
-include the synthesis of the mutated module, so the three proofs add about a
-minute to ``make mutants``. A row that is killed is not proved, so its proof
-costs nothing then.
+include the synthesis of the mutated module. The three proofs take the place
+of three runs of a whole unit list. Rows with a proof or a waiver, which run a
+proof or a whole list, start first, and the rows that the first test kills
+fill the cores behind them.
 

@@ -215,7 +215,7 @@ def draw(requests):
     write_table(rows)
 
 
-def run_one(row):
+def run_one(row, proof=None):
     copy = ROOT / "build/mutants" / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
@@ -247,6 +247,16 @@ def run_one(row):
                            capture_output=True, text=True)
     if build.returncode != 0:
         return row, "does not build", ""
+
+    # An equivalent copy cannot fail a test, so a row with a proof tries the proof before the
+    # tests, and runs them only when the proof does not pass
+    verdict = ""
+    if proof:
+        start = time.monotonic()
+        proved, verdict = prove(row, proof)
+        verdict = f"in {time.monotonic() - start:.0f} s, {verdict}"
+        if proved:
+            return row, "proved", verdict
     # Tests run one at a time and the first failure ends the mutant, since the rest of the
     # list cannot change the outcome. The parallelism is across mutants instead.
     for test in tests:
@@ -257,7 +267,7 @@ def run_one(row):
             return row, "killed", test.split()[0]
         if not any(line.startswith("PASS") for line in result.stdout.splitlines()):
             return row, "not run", test.split()[0]
-    return row, "survived", ""
+    return row, "survived", verdict
 
 
 def run(ids):
@@ -276,22 +286,21 @@ def run(ids):
     for both in sorted(set(waivers) & set(proofs)):
         print(f"{both}: both waived and given a proof")
         failed += 1
+    # Survivors run their whole list or a proof, so they start first and the short kills fill
+    # the cores behind them
+    rows.sort(key=lambda r: r["id"] not in proofs and r["id"] not in waivers)
     workers = os.cpu_count() or 2
     with ThreadPoolExecutor(workers) as pool:
-        for row, outcome, test in pool.map(run_one, rows):
+        for row, outcome, test in pool.map(lambda r: run_one(r, proofs.get(r["id"])), rows):
             if outcome == "killed":
                 passed += 1
                 print(f"{row['id']}: killed by {test}")
+            elif outcome == "proved":
+                passed += 1
+                print(f"{row['id']}: proved equivalent {test}")
             elif outcome == "survived" and row["id"] in proofs:
-                start = time.monotonic()
-                proved, verdict = prove(row, proofs[row["id"]])
-                seconds = time.monotonic() - start
-                if proved:
-                    passed += 1
-                    print(f"{row['id']}: proved equivalent in {seconds:.0f} s, {verdict}")
-                else:
-                    failed += 1
-                    print(f"{row['id']}: SURVIVED, PROOF FAILED in {seconds:.0f} s, {verdict}")
+                failed += 1
+                print(f"{row['id']}: SURVIVED, PROOF FAILED {test}")
             elif outcome == "survived" and row["id"] in waivers:
                 passed += 1
                 print(f"{row['id']}: waived, {waivers[row['id']]}")
