@@ -125,17 +125,18 @@ lengths are plusargs whose defaults are the long form's figures:
    * - ``+window_us``
      - Measuring window: time error in ``net_lock2``, holdover in
        ``net_holdover``, relock in ``net_step``, origination in
-       ``net_origin``, the last window of ``net_pulses``, and the rate reads
-       of ``net_rate_limit`` (one per 122 us). The floors on trigger edges
-       follow the window (W/100 - 5 edges of 100 us in a window of W us, and
-       half of the rate reads at the limit).
-     - 1.5, 2, 1.5, 2, 1 and 4.9 ms
-     - 0.5, 1, 0.5, 1, 0.5 and 3.7 ms
+       ``net_origin``, the first window of ``net_pulses`` (its last is half
+       as long), and the rate reads of ``net_rate_limit`` (one per 122 us).
+       The floors on trigger edges follow the window: W/100 - 5 edges of
+       100 us in a window of W us, W/50 - 10 edges of 50 us in
+       ``net_pulses``, and half of the rate reads at the limit.
+     - 1.5, 2, 1.5, 2, 2 and 4.9 ms
+     - 0.5, 1, 0.5, 1, 1 and 3.7 ms
    * - ``+second_at_us``
      - Grandmaster second, whose PPS edge every instance must show, in
        ``net_lock2`` and ``net_pulses``
      - 3 ms, 5 ms
-     - 3 ms, 3.5 ms
+     - 3 ms, 2.7 ms
 
 Settling, asCapable at the second Pdelay exchange and the lock (1.5 ms for one
 instance in ``net_events``) take most of a short form and are not shortened,

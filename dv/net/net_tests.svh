@@ -625,6 +625,7 @@
 
   task automatic test_pulses();
     real second_ns = second_at_us > 0 ? second_at_us * 1000.0 : 5.0e6;
+    real window_ns = window_us > 0 ? window_us * 1000.0 : 2.0e6;
     node_epoch = (3001 * NS_PER_SEC - longint'(second_ns)) * SCALE;
     cycle_limit = 9_000_000;
     for (int k = 0; k < 4; k++) begin
@@ -642,13 +643,13 @@
     wait_locked(0, 4'hF, 8.0e6);
     measure_from = $realtime + 100us;
     bus_sampling[0] = 1;
-    #2ms;
+    #(window_ns);
     // The grandmasters reach their second at second_ns of simulated time
     check(measure_from < second_ns, "the domains locked after the PPS second, so no PPS edge was measured");
     if ($realtime < second_ns + 300_000.0) #(second_ns + 300_000.0 - $realtime);
     report_time("four domains");
     for (int d = 0; d < 4; d++)
-      check(worst_of(0, d) <= 40.0 && stat_n[0][d][SRC_TRIG1] >= 30,
+      check(worst_of(0, d) <= 40.0 && stat_n[0][d][SRC_TRIG1] >= int'(window_ns / 50_000.0) - 10,
             $sformatf("domain %0d: %0d trigger-1 edges, worst error %0.2f ns", d, stat_n[0][d][SRC_TRIG1], worst_of(0, d)));
     check(stat_n[0][0][SRC_PPS] + stat_n[0][1][SRC_PPS] + stat_n[0][2][SRC_PPS] + stat_n[0][3][SRC_PPS] == 4,
           "one PPS edge per domain at the second");
@@ -680,7 +681,7 @@
     last_k[0][3] = '{-1, -1, -1};
     clear_stats();
     measure_from = $realtime + 100us;
-    #(window_us > 0 ? window_us * 1000.0 : 1.0e6);
+    #(window_ns / 2.0);
     report_time("after the steps");
     for (int d = 0; d < 4; d++)
       check(worst_of(0, d) <= 40.0, $sformatf("domain %0d worst error %0.2f ns after the steps", d, worst_of(0, d)));
