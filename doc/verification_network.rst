@@ -136,7 +136,7 @@ lengths are plusargs whose defaults are the long form's figures:
      - Grandmaster second, whose PPS edge every instance must show, in
        ``net_lock2`` and ``net_pulses``
      - 3 ms, 5 ms
-     - 3 ms, 2.7 ms
+     - 2.4 ms, 2.7 ms
 
 Settling, asCapable at the second Pdelay exchange and the lock (1.5 ms for one
 instance in ``net_events``) take most of a short form and are not shortened,
