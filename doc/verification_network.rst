@@ -112,7 +112,9 @@ lengths are plusargs whose defaults are the long form's figures:
      - Syncs of the grandmaster before the checks in ``net_two_gm``,
        ``net_gm_loss``, ``net_ring`` and ``net_mixed``, and rounds of four
        Syncs in ``net_dr1`` and ``net_four_domains`` (half of them behind
-       maximum-size frames). The relay checks count what was sent.
+       maximum-size frames). In ``net_gm_loss`` the domain-1 Syncs sent
+       during the change are three times ``+syncs`` (12 in the long form).
+       The relay checks count what was sent.
      - 6, 6, 6, 5, 16, 12
      - 3, 3, 3, 3, 4, 4
    * - ``+settle_us``
@@ -120,8 +122,8 @@ lengths are plusargs whose defaults are the long form's figures:
        tests. The waits after a change in the middle of a test stay.
      - 0.5 ms (``net_dr1``), 2 ms (``net_neighbor``, ``net_four_domains``),
        1.5 ms (the others)
-     - 1 ms in ``net_two_gm``, ``net_mixed``, ``net_neighbor``,
-       ``net_path_trace`` and ``net_path_capacity``
+     - 1 ms in ``net_two_gm``, ``net_gm_loss``, ``net_mixed``,
+       ``net_neighbor``, ``net_path_trace`` and ``net_path_capacity``
    * - ``+window_us``
      - Measuring window: time error in ``net_lock2``, holdover in
        ``net_holdover``, relock in ``net_step``, origination in

@@ -103,6 +103,7 @@
   task automatic test_two_gm(bit lose);
     int count_before;
     int count = syncs > 0 ? syncs : 6;
+    int change_count = syncs > 0 ? 3 * syncs : 12;
     cable_node(0, 0, 0);
     cable_node(1, 0, 1);
     cable_dut(0, 4, 1, 4);
@@ -134,7 +135,7 @@
       model.systems[NI+0].silent = 1;
       settled_at = 1.0e30;
       fork
-        gm_syncs(1, 1, 12, 244us);
+        gm_syncs(1, 1, change_count, 244us);
         begin
           check(model.settle(), "the BMCA model did not settle after the grandmaster loss");
           model.print(0);
@@ -143,8 +144,8 @@
           check_roles();
         end
       join
-      check(received[0][1][1][T_SYNC] - count_before == 12, "domain 1 Syncs lost during the change");
-      check_relayed(0, 1, 1, 10'h010, 12);
+      check(received[0][1][1][T_SYNC] - count_before == change_count, "domain 1 Syncs lost during the change");
+      check_relayed(0, 1, 1, 10'h010, change_count);
       check(fup_missing == 0, $sformatf("%0d Syncs without a Follow_Up", fup_missing));
       for (int i = 0; i < 2; i++) begin
         logic [31:0] irq;
