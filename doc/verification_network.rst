@@ -385,3 +385,46 @@ script reports it.
      - passed, 364 checks: C's port towards B passive as in the model, no
        Sync or Announce from a port that is not master, every Sync relayed
        once
+
+The short forms were run once each on seed 1 on the present design, with a
+load of 20 to 40 on the eight cores. CPU time is as the test script reports
+it. ``net_events`` has one form, so it is listed here too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``net_lock2_short``
+     - 869
+     - passed, 257 checks: both instances locked at 1.56 ms, worst time
+       error over 0.5 ms 1.90 ns at A and 2.46 ns at B, the PPS edge 0.70 ns
+       and 1.77 ns off, servo model exact on 19 updates
+   * - ``net_holdover_short``
+     - 1,028
+     - passed, 417 checks: trigger edges within 8.5 ns at A and 16.1 ns at B
+       over 1 ms of holdover, then locked again with no step, servo model
+       exact on 18 updates
+   * - ``net_pulses_short``
+     - 907
+     - passed, 2,414 checks: PPS within 0.38 ns and triggers within 2.94 ns
+       in the four domains, 2.10 ns after the steps
+   * - ``net_gm_loss_short``
+     - 1,010
+     - passed, 642 checks, 24 Announces against the model
+   * - ``net_dr1_short``
+     - 709
+     - passed, 249 checks: four rounds of four domains relayed in order
+   * - ``net_two_gm_short``
+     - 670
+     - passed, 193 checks, 9 Announces against the model
+   * - ``net_mixed_short``
+     - 635
+     - passed, 196 checks
+   * - ``net_events``
+     - 516
+     - passed, 223 checks
+
+The other short forms have not yet been run to their end and are listed as
+known issues until they are.

@@ -90,10 +90,10 @@ The tools are listed in `tools/README.rst`. Python 3 with Scapy, NumPy, SciPy
 and tshark are needed for the frame decode checks and the servo model.
 
 ```
-make test       # every unit and system test, the chain tests in a short form, two network tests
+make test       # every unit and system test, and the chain and network tests in a short form
 make test-long  # the long forms of the chain tests (more Syncs and seeds, the same checks),
                 # and the one-step chain tests
-make test-net   # the network tests of several milliseconds: BMCA, four domains, servo, pins
+make test-net   # the long forms of the network tests: BMCA, four domains, servo, pins
 make test-time  # time error of four chained instances against the grandmaster
 make lint       # Verilator -Wall and slang on the product build
 make elab       # whole-design read: no latch, loop, undriven or multiply driven net
@@ -105,6 +105,9 @@ make coverage   # line and branch coverage of the RTL under Verilator
 
 `.ci/run` installs what the checks use and runs `make lint`, `make elab`,
 `make mutants` and `make test`. Formal and coverage are not yet part of CI.
+Every chain and network test has a short form in `make test`, except the
+one-step tests, which wait for one-step transmit. The CI time is estimated
+under Measured results, and it is over the half hour.
 
 ## Measured results
 
@@ -150,12 +153,12 @@ buffering.
 | Relay latency to idle master ports | 1.5 us | 0.80 us 1G to 1G, 0.74 us 1G to 10G, 0.34 us 10G to 1G, 0.27 us 10G to 10G (two-step) | `make test` (`latency`) |
 | Core share for nine master ports, request to last `tlast` | within 0.3 us | 58 core cycles (0.13 us), two-step; with nine one-step ports the prepare alone takes 177 to 213 cycles (0.39 to 0.47 us) | `make test` (`msg_latency`, `sync_onestep_tx`) |
 | Time error per hop at the egress pins, latency registers set from the port path latencies | 10 ns | worst 3.08 ns at A and 2.02 ns for B's hop alone (`e2e`); 3.27 ns and 2.79 ns in `latency` | `make test` (`e2e`, `latency`) |
-| Time error of a locked domain clock at the pins | 40 ns after four hops, 10 ns a hop | two instances (`net_lock2`): time bus worst 1.90 ns at A and 3.25 ns at B, PPS edge 0.17 ns and 3.43 ns, triggers 2.17 ns and 3.57 ns, so B adds at most 1.4 ns; the four-instance run (`net_time_error`) has not been run to its end | `make test` (`net_lock2`), `make test-time` |
-| Servo against the double-precision model | within the tolerances of the servo specification | exact on every update of `net_lock2` (26) and `net_origin` (22); `net_pulses` (152 updates) was exact before the servo's sample store was merged | `make test`, `make test-net` |
+| Time error of a locked domain clock at the pins | 40 ns after four hops, 10 ns a hop | two instances (`net_lock2`): time bus worst 1.90 ns at A and 3.25 ns at B, PPS edge 0.17 ns and 3.43 ns, triggers 2.17 ns and 3.57 ns, so B adds at most 1.4 ns; the four-instance run (`net_time_error`) has not been run to its end | `make test-net` (`net_lock2`), `make test-time` |
+| Servo against the double-precision model | within the tolerances of the servo specification | exact on every update of `net_lock2` (26) and `net_origin` (22); `net_pulses` (152 updates) was exact before the servo's sample store was merged | `make test-net` |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain and network test decodes with the expected fields | `make test` |
 | Line and branch coverage of the RTL | 90% | not measured on the current design as a whole, so not shown to be met: the passing system tests with the time I/O, domain clock and part of the sync unit tests give 77.9% of lines and 70.9% of branches under Verilator; the last full run, before this round's units, gave 97.9% and 94.9% of a smaller design; the chain tests run under Verilator (`e2e` reached asCapable on every port without error) but at about 0.31 us of simulated time per CPU second, so none ends within the 900 s run limit and the chain adds nothing yet (see `doc/verification_coverage.rst`) | `make coverage` |
 | Formal proofs | Sync and Follow_Up pairing, event-FIFO conservation | every property proved (k-induction depth 4, or PDR), run on each unit's tree before the last merges; the same properties as SVA pass in `make test` on the merged tree | `make formal` |
-| CI time on eight cores | half an hour | `.ci/run` passed here in 53.6 minutes with eight further network runs beside it on the same eight cores; `make test` took 13,394 CPU seconds (longest run `net_lock2`, 1,336 s), which on eight idle cores is estimated at 20 to 23 minutes, and CI at 25 to 29 minutes with the mutants, lint, elaboration and installs | `.ci/run` |
+| CI time on eight cores | half an hour | not met, by estimate: `make test` now holds a short form of every network test and needs about 27,000 CPU seconds (longest run `net_holdover_short`, 1,028 s measured), so about 56 minutes on eight idle cores and about an hour for `.ci/run` with the installs, lint, elaboration and mutants. The figure adds the seven short forms measured so far (5,709 s), the others scaled from their long forms (about 9,200 s), and 12,058 s for the unchanged runs (the last full run, 13,394 s, less the long `net_lock2`) | `make test` (CPU seconds), `.ci/run` (estimate) |
 | Mutants | 30, at most two waived | 62 rows: 57 killed, 3 proved equivalent (m20, m52, m502, each proof rerun by `make mutants`, see `doc/verification.rst`) and 2 waived (m202, m402, reasons in `dv/mutants/waivers.tsv`) | `make mutants` |
 
 ## Known issues
@@ -214,21 +217,25 @@ Open items that are not test failures:
   time step of a reset change, before any clock edge, and `tio_corners` and
   `tio_time_bus` fail; all of them pass in the project's simulator, and the
   cause is not yet found.
-- Of the network tests only `net_lock2` has a form in `make test`. The BMCA,
-  servo, time I/O and origination runs take 800 to 1,500 CPU seconds each and
-  run in `make test-net` only.
 - Every clock is met by the synthesis estimate, which we count, and none has
   been confirmed by place and route. With ideal clocks before repair the core
   clock misses in seven units (517 endpoints, worst -400 ps in `wc_msg`),
   both XGMII halves miss by 121 to 687 ps, and the slot accumulator of a shim
   synthesized alone by 346 to 498 ps. We have not pipelined for that figure,
   for the reasons given under Measured results.
-- CI time was not measured on an idle machine. The one run of `.ci/run` here
-  shared the eight cores with eight network runs, and under such load a run
-  takes 1.2 to 1.5 times the CPU seconds it needs alone, so the figure above
-  is an estimate from CPU seconds. `make test` starts the network and chain
-  lists first, with the longest runs at the top, and ends with the CPU seconds
-  of all its runs and of the longest one.
-- The short forms of the `onestep` chain tests stay in `make test-long` while
-  one-step transmit is missing. When they join `make test` they add eleven
-  chain runs of roughly 400 CPU seconds each, which the time above leaves out.
+- CI is over its half hour. Every network run spends 1.5 to 2 ms of
+  simulated time, 500 to 700 CPU seconds, on bring-up, asCapable and the
+  lock, so a short form saves only 10 to 40 % of its long form, and the
+  sixteen short forms roughly double `make test`. What is left to gain is in
+  the testbenches: one network run per topology that brings up and locks once
+  and then makes the checks of several tests, each with its own verdict line,
+  and shorter chain short forms. Neither is built. The CPU seconds above were
+  measured with a load of about 40 on the eight cores, where a run takes 1.2
+  to 1.5 times the CPU seconds it needs alone, and `make test` as a whole has
+  not been run with the short forms. It starts the network and chain lists
+  first, with the longest runs at the top, and ends with the CPU seconds of
+  all its runs and of the longest one.
+- The short forms of the `onestep` chain tests stay in `make test-long`, and
+  `net_origin_onestep` in `make test-net`, while one-step transmit is
+  missing. When they join `make test` they add eleven chain runs of roughly
+  400 CPU seconds each and one network run, which the time above leaves out.
