@@ -20,6 +20,7 @@ test:
 test-long:
 	BUILD_DIR=$(BUILD)/long TEST_LIST=dv/top/tests_long.list dv/run_tests.sh
 
+# Long forms of the network tests; make test runs their short forms
 test-net:
 	BUILD_DIR=$(BUILD)/net TEST_LIST=dv/net/tests_long.list dv/run_tests.sh
 
