@@ -422,6 +422,14 @@ it. ``net_events`` has one form, so it is listed here too.
    * - ``net_mixed_short``
      - 635
      - passed, 196 checks
+   * - ``net_step_short``
+     - 1,045
+     - passed, 570 checks: two steps counted per instance, relock within
+       2.46 ns over 0.5 ms, servo model exact on 32 updates
+   * - ``net_neighbor_short``
+     - 584
+     - passed, 256 checks: the domain-1 receipt timeout counted once on A's
+       port 0 and never on the port to B
    * - ``net_events``
      - 516
      - passed, 223 checks
