@@ -430,6 +430,10 @@ it. ``net_events`` has one form, so it is listed here too.
      - 584
      - passed, 256 checks: the domain-1 receipt timeout counted once on A's
        port 0 and never on the port to B
+   * - ``net_origin_short``
+     - 1,311
+     - passed, 482 checks: B's trigger edges within 1.52 ns of A's over 1 ms
+       of origination, servo model exact on 18 updates
    * - ``net_events``
      - 516
      - passed, 223 checks
