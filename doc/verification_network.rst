@@ -434,6 +434,10 @@ it. ``net_events`` has one form, so it is listed here too.
      - 1,311
      - passed, 482 checks: B's trigger edges within 1.52 ns of A's over 1 ms
        of origination, servo model exact on 18 updates
+   * - ``net_ring_short``
+     - 1,069
+     - passed, 271 checks: the passive port of the model, three Syncs relayed
+       once each
    * - ``net_events``
      - 516
      - passed, 223 checks
