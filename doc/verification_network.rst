@@ -438,6 +438,11 @@ it. ``net_events`` has one form, so it is listed here too.
      - 1,069
      - passed, 271 checks: the passive port of the model, three Syncs relayed
        once each
+   * - ``net_path_trace_short``
+     - 1,025
+     - passed, 344 checks: 101 and 102 entries leave A and B, the loop at
+       entry 100 is
+       counted and rejected
    * - ``net_events``
      - 516
      - passed, 223 checks
