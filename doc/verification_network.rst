@@ -441,8 +441,7 @@ it. ``net_events`` has one form, so it is listed here too.
    * - ``net_path_trace_short``
      - 1,025
      - passed, 344 checks: 101 and 102 entries leave A and B, the loop at
-       entry 100 is
-       counted and rejected
+       entry 100 is counted and rejected
    * - ``net_events``
      - 516
      - passed, 223 checks
