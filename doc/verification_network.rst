@@ -387,7 +387,7 @@ script reports it.
        once
 
 The short forms were run once each on seed 1 on the present design, with a
-load of 20 to 40 on the eight cores. CPU time is as the test script reports
+load of 4 to 40 on the eight cores. CPU time is as the test script reports
 it. ``net_events`` has one form, so it is listed here too.
 
 .. list-table::
@@ -442,9 +442,17 @@ it. ``net_events`` has one form, so it is listed here too.
      - 1,025
      - passed, 344 checks: 101 and 102 entries leave A and B, the loop at
        entry 100 is counted and rejected
+   * - ``net_four_domains_short``
+     - 1,094
+     - passed, 1,824 checks: roles of the four domains, four rounds relayed
+       on both cables in order, 80 Announces against the model
+   * - ``net_dr1_randinit_short``
+     - 464
+     - passed, 249 checks, from random initial state (seed 2), with the
+       load down to about 4
    * - ``net_events``
      - 516
      - passed, 223 checks
 
-The other short forms have not yet been run to their end and are listed as
-known issues until they are.
+``net_rate_limit_short`` and ``net_path_capacity_short`` have not yet been run
+to their end and are listed as known issues until they are.

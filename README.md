@@ -158,7 +158,7 @@ buffering.
 | Frame decode by tshark | every emitted frame | every frame of every passing chain and network test decodes with the expected fields | `make test` |
 | Line and branch coverage of the RTL | 90% | not measured on the current design as a whole, so not shown to be met: the passing system tests with the time I/O, domain clock and part of the sync unit tests give 77.9% of lines and 70.9% of branches under Verilator; the last full run, before this round's units, gave 97.9% and 94.9% of a smaller design; the chain tests run under Verilator (`e2e` reached asCapable on every port without error) but at about 0.31 us of simulated time per CPU second, so none ends within the 900 s run limit and the chain adds nothing yet (see `doc/verification_coverage.rst`) | `make coverage` |
 | Formal proofs | Sync and Follow_Up pairing, event-FIFO conservation | every property proved (k-induction depth 4, or PDR), run on each unit's tree before the last merges; the same properties as SVA pass in `make test` on the merged tree | `make formal` |
-| CI time on eight cores | half an hour | not met, by estimate: `make test` now holds a short form of every network test and needs about 27,600 CPU seconds (longest run `net_origin_short`, 1,311 s measured), so about 58 minutes on eight idle cores and about an hour for `.ci/run` with the installs, lint, elaboration and mutants. The figure adds the twelve short forms and `net_events` measured so far (11,378 s), the four other short forms scaled from their long forms by simulated time (about 4,100 s), and 12,058 s for the unchanged runs (the last full run, 13,394 s, less the long `net_lock2`) | `make test` (CPU seconds), `.ci/run` (estimate) |
+| CI time on eight cores | half an hour | not met, by estimate: `make test` now holds a short form of every network test and needs about 27,500 CPU seconds (longest run `net_origin_short`, 1,311 s measured), so about 57 minutes on eight idle cores and about an hour for `.ci/run` with the installs, lint, elaboration and mutants. The figure adds the fourteen short forms and `net_events` measured so far (12,936 s), the two other short forms scaled from their long forms by simulated time (about 2,500 s), and 12,058 s for the unchanged runs (the last full run, 13,394 s, less the long `net_lock2`) | `make test` (CPU seconds), `.ci/run` (estimate) |
 | Mutants | 30, at most two waived | 62 rows: 57 killed, 3 proved equivalent (m20, m52, m502, each proof rerun by `make mutants`, see `doc/verification.rst`) and 2 waived (m202, m402, reasons in `dv/mutants/waivers.tsv`) | `make mutants` |
 
 ## Known issues
@@ -172,8 +172,8 @@ where they do not fail `make test`.
 - `net_rate_limit`: the corrected test passed once, but its step check also
   counted the steps of the first lock. The form that counts only the steps
   during the reads has not been run to its end.
-- The short forms `net_rate_limit_short`, `net_path_capacity_short`,
-  `net_four_domains_short` and `net_dr1_randinit_short` have not yet been run to their end.
+- The short forms `net_rate_limit_short` and `net_path_capacity_short` have
+  not yet been run to their end.
 - `net_time_error` (`make test-time`) has never run to its end. A short run
   advanced about 2.2 us of simulated time per CPU second, so its 14.3 ms need
   about two CPU hours.
@@ -232,8 +232,8 @@ Open items that are not test failures:
   the testbenches: one network run per topology that brings up and locks once
   and then makes the checks of several tests, each with its own verdict line,
   and shorter chain short forms. Neither is built. The CPU seconds above were
-  measured with a load of about 40 on the eight cores, where a run takes 1.2
-  to 1.5 times the CPU seconds it needs alone, and `make test` as a whole has
+  measured with a load of 4 to 40 on the eight cores, mostly near 40, where
+  a run takes 1.2 to 1.5 times the CPU seconds it needs alone, and `make test` as a whole has
   not been run with the short forms. It starts the network and chain lists
   first, with the longest runs at the top, and ends with the CPU seconds of
   all its runs and of the longest one.
