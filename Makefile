@@ -6,7 +6,7 @@ SDC ?= syn/wc_gptp.sdc
 
 include tools/flow.mk
 
-.PHONY: all lint test test-long test-net test-time elab synth pnr coverage formal mutants clean
+.PHONY: all lint test test-long test-net test-net-short test-time elab synth pnr coverage formal mutants clean
 
 all: lint test elab
 
@@ -20,8 +20,13 @@ test:
 test-long:
 	BUILD_DIR=$(BUILD)/long TEST_LIST=dv/top/tests_long.list dv/run_tests.sh
 
+# Long forms of the network tests
 test-net:
 	BUILD_DIR=$(BUILD)/net TEST_LIST=dv/net/tests_long.list dv/run_tests.sh
+
+# Short forms of the network tests that make test leaves out
+test-net-short:
+	BUILD_DIR=$(BUILD)/netshort TEST_LIST=dv/net/tests_short.list dv/run_tests.sh
 
 # Time error of four chained instances, a long run kept out of make test
 test-time:

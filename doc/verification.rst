@@ -421,7 +421,9 @@ A survivor is accepted in one of two ways:
   that holds the line, and every run repeats the equivalence proof of that
   module of the mutated copy against the tree (``tools/README.rst`` names the
   tool). The row passes only when the proof passes. A difference, no answer,
-  a refused input or a search over 300 seconds fails the row.
+  a refused input or a search over 300 seconds fails the row. An equivalent
+  copy cannot fail a test, so such a row runs its proof first and its tests
+  only when the proof does not pass.
 - It is waived. The row is listed in ``dv/mutants/waivers.tsv`` with a reason
   and no proof. At most two rows may be waived, and a row may not be both
   waived and proved.
@@ -465,7 +467,9 @@ compared at its pins. No row is waived.
      - 3 s in each of two runs
 
 The run times are the range over the runs made on a loaded machine, and
-include the synthesis of the mutated module, so the four proofs add one to
-two minutes to ``make mutants``. A row that is killed is not proved, so its proof
-costs nothing then.
+include the synthesis of the mutated module, so the four proofs add one to two
+minutes to ``make mutants``. A row with a proof runs the proof before its
+tests, because a copy that is proved equivalent cannot fail a test. Rows with
+a proof, which run a proof or a whole list, start first, and the rows that the
+first test kills fill the cores behind them.
 

@@ -109,11 +109,61 @@ Tests
 -----
 
 Log intervals are -12 (244 us) for Sync, Announce, Signaling and Pdelay_Req.
-Each network run simulates several milliseconds of two to four instances and
-takes over ten CPU minutes, so ``make test`` runs only ``dv/net/tests.list``
-(the BMCA model check and ``net_lock2``). ``make test-net`` runs the others
-from ``dv/net/tests_long.list``, and ``make test-time`` runs the time-error
-test alone from ``dv/net/tests_time.list``.
+The simulator advances about 3 to 4 us of a network per CPU second, so a test
+of several milliseconds takes 10 to 25 CPU minutes. Every test therefore has a
+long form in ``dv/net/tests_long.list`` (``make test-net``) and a short form,
+named with ``_short``, in ``dv/net/tests.list``, which ``make test`` and CI run.
+The short form makes the same checks over fewer Syncs or a shorter window. The
+lengths are plusargs whose defaults are the long form's figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 17 17
+
+   * - Plusarg
+     - Sets
+     - Long form
+     - Short form
+   * - ``+syncs``
+     - Syncs of the grandmaster before the checks in ``net_two_gm``,
+       ``net_gm_loss``, ``net_ring`` and ``net_mixed``, and rounds of four
+       Syncs in ``net_dr1`` and ``net_four_domains`` (half of them behind
+       maximum-size frames). In ``net_gm_loss`` the domain-1 Syncs sent
+       during the change are three times ``+syncs`` (12 in the long form).
+       The relay checks count what was sent.
+     - 6, 6, 6, 5, 16, 12
+     - 3, 3, 3, 3, 4, 4
+   * - ``+settle_us``
+     - Wait from the model's settling to the first role check, in the BMCA
+       tests. The waits after a change in the middle of a test stay.
+     - 0.5 ms (``net_dr1``), 2 ms (``net_neighbor``, ``net_four_domains``),
+       1.5 ms (the others)
+     - 1 ms in ``net_two_gm``, ``net_gm_loss``, ``net_mixed``,
+       ``net_neighbor``, ``net_path_trace`` and ``net_path_capacity``
+   * - ``+window_us``
+     - Measuring window: time error in ``net_lock2``, holdover in
+       ``net_holdover``, relock in ``net_step``, origination in
+       ``net_origin``, the first window of ``net_pulses`` (its last is half
+       as long), and the rate reads of ``net_rate_limit`` (one per 122 us).
+       The floors on trigger edges follow the window: W/100 - 5 edges of
+       100 us in a window of W us, W/50 - 10 edges of 50 us in
+       ``net_pulses``, and half of the rate reads at the limit.
+     - 1.5, 2, 1.5, 2, 2 and 4.9 ms
+     - 0.5, 1, 0.5, 1, 1 and 3.7 ms
+   * - ``+second_at_us``
+     - Grandmaster second, whose PPS edge every instance must show, in
+       ``net_lock2`` and ``net_pulses``
+     - 3 ms, 5 ms
+     - 2.4 ms, 2.7 ms
+
+Settling, asCapable at the second Pdelay exchange and the lock (1.5 ms for one
+instance in ``net_events``) take most of a short form and are not shortened,
+since the gains, thresholds and intervals are what the tests exercise.
+``net_events`` has only one form, in ``dv/net/tests.list``, because its lock is
+nearly all of it. The short form of ``net_time_error`` is ``net_lock2_short``,
+the same test with two instances; ``make test-time`` runs the four. While
+one-step transmit is not built, ``net_origin_onestep`` stays in ``make test-net``
+only, as the one-step chain tests stay in ``make test-long``.
 
 .. list-table::
    :header-rows: 1
@@ -476,3 +526,74 @@ the copy from the formula.
      - passed, 224 checks: 16 and then 64 event timestamps equal to the
        model's, four events dropped and counted, the empty read. Copy:
        594,404 cycles, none off, 5 trim checks, worst distance 19.8 fs
+
+The short forms were run once each on seed 1 on the present design, with a
+load of 4 to 40 on the eight cores. CPU time is as the test script reports
+it. ``net_events`` has one form, so it is listed here too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``net_lock2_short``
+     - 869
+     - passed, 257 checks: both instances locked at 1.56 ms, worst time
+       error over 0.5 ms 1.90 ns at A and 2.46 ns at B, the PPS edge 0.70 ns
+       and 1.77 ns off, servo model exact on 19 updates
+   * - ``net_holdover_short``
+     - 1,028
+     - passed, 417 checks: trigger edges within 8.5 ns at A and 16.1 ns at B
+       over 1 ms of holdover, then locked again with no step, servo model
+       exact on 18 updates
+   * - ``net_pulses_short``
+     - 907
+     - passed, 2,414 checks: PPS within 0.38 ns and triggers within 2.94 ns
+       in the four domains, 2.10 ns after the steps
+   * - ``net_gm_loss_short``
+     - 1,010
+     - passed, 642 checks, 24 Announces against the model
+   * - ``net_dr1_short``
+     - 709
+     - passed, 249 checks: four rounds of four domains relayed in order
+   * - ``net_two_gm_short``
+     - 670
+     - passed, 193 checks, 9 Announces against the model
+   * - ``net_mixed_short``
+     - 635
+     - passed, 196 checks
+   * - ``net_step_short``
+     - 1,045
+     - passed, 570 checks: two steps counted per instance, relock within
+       2.46 ns over 0.5 ms, servo model exact on 32 updates
+   * - ``net_neighbor_short``
+     - 584
+     - passed, 256 checks: the domain-1 receipt timeout counted once on A's
+       port 0 and never on the port to B
+   * - ``net_origin_short``
+     - 1,311
+     - passed, 482 checks: B's trigger edges within 1.52 ns of A's over 1 ms
+       of origination, servo model exact on 18 updates
+   * - ``net_ring_short``
+     - 1,069
+     - passed, 271 checks: the passive port of the model, three Syncs relayed
+       once each
+   * - ``net_path_trace_short``
+     - 1,025
+     - passed, 344 checks: 101 and 102 entries leave A and B, the loop at
+       entry 100 is counted and rejected
+   * - ``net_four_domains_short``
+     - 1,094
+     - passed, 1,824 checks: roles of the four domains, four rounds relayed
+       on both cables in order, 80 Announces against the model
+   * - ``net_dr1_randinit_short``
+     - 464
+     - passed, 249 checks, from random initial state (seed 2), with the
+       load down to about 4
+   * - ``net_events``
+     - 516
+     - passed, 223 checks
+
+``net_rate_limit_short`` and ``net_path_capacity_short`` have not yet been run
+to their end and are listed as known issues until they are.

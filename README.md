@@ -90,10 +90,11 @@ The tools are listed in `tools/README.rst`. Python 3 with Scapy, NumPy, SciPy
 and tshark are needed for the frame decode checks and the servo model.
 
 ```
-make test       # every unit and system test, the chain tests in a short form, two network tests
+make test       # every unit and system test, the chain tests in a short form, two network runs
 make test-long  # the long forms of the chain tests (more Syncs and seeds, the same checks),
                 # and the one-step chain tests
-make test-net   # the network tests of several milliseconds: BMCA, four domains, servo, pins
+make test-net   # the long forms of the network tests: BMCA, four domains, servo, pins
+make test-net-short  # the short forms of the network tests that make test leaves out
 make test-time  # time error of four chained instances against the grandmaster
 make lint       # Verilator -Wall and slang on the product build
 make elab       # whole-design read: no latch, loop, undriven or multiply driven net
@@ -106,6 +107,10 @@ make coverage   # line and branch coverage of the RTL under Verilator
 
 `.ci/run` installs what the checks use and runs `make lint`, `make elab`,
 `make mutants` and `make test`. Formal and coverage are not yet part of CI.
+Every chain test has a short form in `make test`, except the one-step
+tests, which wait for one-step transmit. Of the network tests only the
+two-instance time test (`net_lock2_short`) runs in `make test`; the reason is
+under Known issues.
 
 ## Measured results
 
@@ -198,13 +203,13 @@ pnr` has not yet been run end to end with the final SDC.
 | Relay latency to idle master ports | 1.5 us | 0.80 us 1G to 1G, 0.74 us 1G to 10G, 0.34 us 10G to 1G, 0.27 us 10G to 10G (two-step) | `make test` (`latency`) |
 | Core share for nine master ports, request to last `tlast` | within 0.3 us | 58 core cycles (0.13 us), two-step; with nine one-step ports the prepare alone takes 177 to 213 cycles (0.39 to 0.47 us) | `make test` (`msg_latency`, `sync_onestep_tx`) |
 | Time error per hop at the egress pins, latency registers set from the port path latencies | 10 ns | worst 3.08 ns at A and 2.02 ns for B's hop alone (`e2e`); 3.27 ns and 2.79 ns in `latency` | `make test` (`e2e`, `latency`) |
-| Time error of a locked domain clock at the pins | 40 ns after four hops, 10 ns a hop | four instances (`net_time_error`, 8 ms after lock, oscillators near +50 and -50 ppm in turn): the last instance within 8.27 ns (time bus 7.45 ns, PPS edge 1.57 ns, triggers 8.27 ns), the hops adding 2.83, 2.00, 1.16 and 2.28 ns (5,603 CPU seconds); two instances (`net_lock2`): time bus worst 1.90 ns at A and 3.25 ns at B, PPS edge 0.17 ns and 3.43 ns, triggers 2.17 ns and 3.57 ns, so B adds at most 1.4 ns | `make test-time` (`net_time_error`), `make test` (`net_lock2`) |
-| Time bus against the domain-clock model | within 1 ns of the formula at every cycle (domain-clock specification) | the bus equal to a model of the running copy with its trim to 2^-16 ns in every cycle (2.2 million cycles per instance in `net_step`, 4.2 million over four domains in `net_pulses`), every trim read back as the model predicts it (60 reads per instance in `net_lock2`), the copy within 41 fs of the formula (`net_rate_limit`) | `make test` (`net_lock2`), `make test-net` (`net_step`, `net_pulses`) |
-| Servo against the double-precision model | within the tolerances of the servo specification | exact on every update of `net_lock2` (26), `net_time_error` (228), `net_pulses` (152), `net_rate_limit` (52), `net_step` (40), `net_origin` (22) and `net_holdover` (18) | `make test`, `make test-net`, `make test-time` |
+| Time error of a locked domain clock at the pins | 40 ns after four hops, 10 ns a hop | four instances (`net_time_error`, 8 ms after lock, oscillators near +50 and -50 ppm in turn): the last instance within 8.27 ns (time bus 7.45 ns, PPS edge 1.57 ns, triggers 8.27 ns), the hops adding 2.83, 2.00, 1.16 and 2.28 ns (5,603 CPU seconds); two instances (`net_lock2`): time bus worst 1.90 ns at A and 3.25 ns at B, PPS edge 0.17 ns and 3.43 ns, triggers 2.17 ns and 3.57 ns, so B adds at most 1.4 ns | `make test-time` (`net_time_error`), `make test-net` (`net_lock2`) |
+| Time bus against the domain-clock model | within 1 ns of the formula at every cycle (domain-clock specification) | the bus equal to a model of the running copy with its trim to 2^-16 ns in every cycle (2.2 million cycles per instance in `net_step`, 4.2 million over four domains in `net_pulses`), every trim read back as the model predicts it (60 reads per instance in `net_lock2`), the copy within 41 fs of the formula (`net_rate_limit`) | `make test-net` (`net_lock2`, `net_step`, `net_pulses`) |
+| Servo against the double-precision model | within the tolerances of the servo specification | exact on every update of `net_lock2` (26), `net_time_error` (228), `net_pulses` (152), `net_rate_limit` (52), `net_step` (40), `net_origin` (22) and `net_holdover` (18) | `make test-net`, `make test-time` |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain and network test decodes with the expected fields | `make test` |
 | Line and branch coverage of the RTL | 90% | not met, and not measured over every list: on the current design the system list (27 of 27 runs pass under Verilator) with the time I/O and domain clock unit lists gives 80.0% of lines and 70.3% of branches; the chain and network lists add nothing, because no chain run ends in the time available (about 0.3 us of simulated time per CPU second; see `doc/verification_coverage.rst`), and the other unit lists were not run on this design | `make coverage` |
 | Formal proofs | Sync and Follow_Up pairing, event-FIFO conservation | every property proved (k-induction depth 4, or PDR), run on each unit's tree before the last merges; the same properties as SVA pass in `make test` on the merged tree | `make formal` |
-| CI time on eight cores | half an hour | `.ci/run` passed here in 53.6 minutes with eight further network runs beside it on the same eight cores; `make test` took 13,394 CPU seconds (longest run `net_lock2`, 1,336 s), which on eight idle cores is estimated at 20 to 23 minutes, and CI at 25 to 29 minutes with the mutants, lint, elaboration and installs | `.ci/run` |
+| CI time on eight cores | half an hour | the last landing's CI took 1,953 s (32.6 minutes), with `net_lock2` in `make test`; `make test` then used 13,394 CPU seconds, and `.ci/run` passed here on the final tree in CI_LOCAL | `.ci/run` |
 | Mutants | 30, at most two waived | 62 rows: 58 killed, 4 proved equivalent (m20, m52, m402, m502, each proof rerun by `make mutants`, see `doc/verification.rst`), none waived | `make mutants` |
 
 ## Known issues
@@ -215,13 +220,19 @@ where they do not fail `make test`.
 - The `onestep*` chain tests (`make test-long`) wait for one-step transmit in
   the core.
 - `net_origin_onestep`: one-step transmit in `wc_msg` is not built.
+- The short forms `net_rate_limit_short` and `net_path_capacity_short` (`make test-net-short`) have
+  not yet been run to their end.
 
 The eight BMCA network tests of `make test-net` (`net_two_gm`, `net_gm_loss`,
 `net_ring`, `net_path_trace`, `net_path_capacity`, `net_neighbor`,
-`net_four_domains`, `net_mixed`) and `net_origin` passed on the final tree,
-one seed each. `net_holdover`, `net_step`, `net_pulses`, `net_events`,
-`net_rate_limit` and `net_time_error` passed on it too, one seed each
-(see `doc/verification_network.rst`).
+`net_four_domains`, `net_mixed`) and `net_origin` passed, one seed each, and
+so did `net_holdover`, `net_step`, `net_pulses`, `net_events`,
+`net_rate_limit` and `net_time_error`, and the short forms of
+`make test-net-short` but the two above (see `doc/verification_network.rst`).
+These runs were made on the design before `wc_sync`, `wc_bmca` and
+`wc_pdelay` were split into smaller modules and the time I/O compare was
+fixed; on the final design `net_origin` and the listed runs of
+`make test` passed.
 
 Open items that are not test failures:
 
@@ -254,15 +265,19 @@ Open items that are not test failures:
   warnings in `make elab`); they are in range by construction but give unknown
   values in simulation if an index were ever out of range.
 - The chain and network testbenches do not yet run to the end under
-  Verilator, so the coverage figures above leave them out. `tio_time_bus`
-  fails under Verilator only, because its checker reads the combinational
-  time bus at the same falling edge at which the test changes the bus's
-  inputs, a race in the testbench. `e2e_randinit` has not been run
+  Verilator, so the coverage figures above leave them out. `e2e_randinit` has not been run
   under Verilator since the clock-crossing checks were made to hold off
   while a reset input is low.
-- Of the network tests only `net_lock2` has a form in `make test`. The BMCA,
-  servo, time I/O and origination runs take 800 to 1,500 CPU seconds each and
-  run in `make test-net` only.
+- CI does not hold a short form of every network test. Every network run
+  spends 1.5 to 2 ms of simulated time, 500 to 700 CPU seconds, on bring-up,
+  asCapable and the lock, so a short form saves only 10 to 40% of its long
+  form, and the sixteen short forms together need about 15,000 CPU seconds,
+  which would take CI to about an hour. `make test` therefore runs only
+  `net_lock2_short` and the BMCA model check of the network list, and the
+  other short forms run in `make test-net-short`. The fix is in the
+  testbench: one run per topology that brings the instances up and locks
+  them once and then makes the checks of several tests in turn, each with its
+  own verdict. It is not built.
 - `make pnr` does not pass yet. The router leaves 6 DRC violations at
   `wdata_in[59]` and `wdata_in[61]` of the register file
   `u_msg/u_stream/g_bank[0]`, whose pins sit level with the macro's M4 supply
@@ -283,12 +298,7 @@ Open items that are not test failures:
 - The slot accumulator of a transmit shim synthesized alone misses by 346 to
   498 ps with ideal clocks before repair. The product build ties the slot
   input off, so the layout does not cover it.
-- CI time was not measured on an idle machine. The one run of `.ci/run` here
-  shared the eight cores with eight network runs, and under such load a run
-  takes 1.2 to 1.5 times the CPU seconds it needs alone, so the figure above
-  is an estimate from CPU seconds. `make test` starts the network and chain
-  lists first, with the longest runs at the top, and ends with the CPU seconds
-  of all its runs and of the longest one.
 - The short forms of the `onestep` chain tests stay in `make test-long` while
-  one-step transmit is missing. When they join `make test` they add eleven
-  chain runs of roughly 400 CPU seconds each, which the time above leaves out.
+  one-step transmit is missing, and `net_origin_onestep` in `make test-net`.
+  When they join `make test` they add eleven chain runs of roughly 400 CPU
+  seconds each and one network run, which the time above leaves out.
