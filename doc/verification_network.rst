@@ -112,7 +112,9 @@ Log intervals are -12 (244 us) for Sync, Announce, Signaling and Pdelay_Req.
 The simulator advances about 3 to 4 us of a network per CPU second, so a test
 of several milliseconds takes 10 to 25 CPU minutes. Every test therefore has a
 long form in ``dv/net/tests_long.list`` (``make test-net``) and a short form,
-named with ``_short``, in ``dv/net/tests.list``, which ``make test`` and CI run.
+named with ``_short``. Only ``net_lock2_short`` is in ``dv/net/tests.list``,
+which ``make test`` and CI run; the others are in ``dv/net/tests_short.list``
+(``make test-net-short``), because together they need about 15,000 CPU seconds.
 The short form makes the same checks over fewer Syncs or a shorter window. The
 lengths are plusargs whose defaults are the long form's figures:
 
@@ -158,9 +160,12 @@ lengths are plusargs whose defaults are the long form's figures:
 
 Settling, asCapable at the second Pdelay exchange and the lock (1.5 ms for one
 instance in ``net_events``) take most of a short form and are not shortened,
-since the gains, thresholds and intervals are what the tests exercise.
-``net_events`` has only one form, in ``dv/net/tests.list``, because its lock is
-nearly all of it. The short form of ``net_time_error`` is ``net_lock2_short``,
+since the gains, thresholds and intervals are what the tests exercise. That
+floor of 500 to 700 CPU seconds a run is why the short forms do not fit in CI.
+A run per topology that locks once and then makes the checks of several tests
+in turn, each with its own verdict, would remove most of it; it is not built.
+``net_events`` has only one form, in ``dv/net/tests_short.list``, because its
+lock is nearly all of it. The short form of ``net_time_error`` is ``net_lock2_short``,
 the same test with two instances; ``make test-time`` runs the four. While
 one-step transmit is not built, ``net_origin_onestep`` stays in ``make test-net``
 only, as the one-step chain tests stay in ``make test-long``.
