@@ -600,5 +600,22 @@ it. ``net_events`` has one form, so it is listed here too.
      - 516
      - passed, 223 checks
 
-``net_rate_limit_short`` and ``net_path_capacity_short`` have not yet been run
-to their end and are listed as known issues until they are.
+On the final design, with every module split and the time I/O compare fix in,
+``net_lock2_short`` passed in ``make test`` (301 checks, with the trim reads,
+1,262 CPU s), and these short forms passed too, one seed each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``net_rate_limit_short``
+     - 1,786
+     - passed, 395 checks, servo model exact on 42 updates
+   * - ``net_path_capacity_short``
+     - 1,500
+     - passed, 464 checks, 21 Announces against the model
+   * - ``net_four_domains_short``
+     - 1,306
+     - passed, 1,824 checks, 80 Announces against the model

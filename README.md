@@ -220,19 +220,18 @@ where they do not fail `make test`.
 - The `onestep*` chain tests (`make test-long`) wait for one-step transmit in
   the core.
 - `net_origin_onestep`: one-step transmit in `wc_msg` is not built.
-- The short forms `net_rate_limit_short` and `net_path_capacity_short` (`make test-net-short`) have
-  not yet been run to their end.
 
 The eight BMCA network tests of `make test-net` (`net_two_gm`, `net_gm_loss`,
 `net_ring`, `net_path_trace`, `net_path_capacity`, `net_neighbor`,
 `net_four_domains`, `net_mixed`) and `net_origin` passed, one seed each, and
 so did `net_holdover`, `net_step`, `net_pulses`, `net_events`,
-`net_rate_limit` and `net_time_error`, and the short forms of
-`make test-net-short` but the two above (see `doc/verification_network.rst`).
-These runs were made on the design before `wc_sync`, `wc_bmca` and
-`wc_pdelay` were split into smaller modules and the time I/O compare was
-fixed; on the final design `net_origin` and the listed runs of
-`make test` passed.
+`net_rate_limit` and `net_time_error`, and every short form of
+`make test-net-short` (see `doc/verification_network.rst`). Most of these
+runs were made on the design before `wc_sync`, `wc_bmca` and `wc_pdelay` were
+split into smaller modules and the time I/O compare was fixed. On the final
+design `net_lock2_short`, `net_rate_limit_short`, `net_path_capacity_short`
+and `net_four_domains_short` passed, and `net_origin` passed with the split
+`wc_sync`.
 
 Open items that are not test failures:
 
