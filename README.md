@@ -186,10 +186,10 @@ pnr` has not yet been run end to end with the final SDC.
 |---|---|---|---|
 | Flip-flops, whole design | fewer than 25,000 | 20,706 | `make synth` |
 | Multiplier arrays | one | one (the hand-built array in `wc_alu_mul`, none inferred) | `make synth` |
-| Core clock | 450 MHz (2.222 ns) | met: 49 ps to spare by the estimate, in `wc_alu` (`wc_msg` to `m_axis_tlast` 53 ps, the divider 57 ps); ideal clocks before repair give -391 ps (`wc_msg` stream slot state) | `make synth` |
-| GMII clocks | 125 MHz | met: none of their paths is listed, so they have at least the design's worst slack of 49 ps by the estimate; ideal clocks give 1.68 ns to spare, at the Gray count crossing | `make synth` |
-| XGMII receive clocks | 156.25 MHz | met: 195 ps by the estimate from `xgmii_rxd` to the frame check of port 8; ideal clocks give -812 ps (port 8) and -577 ps (port 9) on that input path | `make synth` |
-| XGMII transmit clocks | 156.25 MHz | met: 324 ps by the estimate from `xgmii_txd_in` to `xgmii_txd_out` (port 8); ideal clocks give -19 ps (port 8) and +127 ps (port 9) on that kind of path, against -392 and -663 ps before the FCS difference CRC was taken off it | `make synth` |
+| Core clock | 450 MHz (2.222 ns) | met: 37 ps to spare by the estimate, from the divider of `wc_alu` to `wc_tio` (`wc_msg` to `m_axis_tlast` 68 ps); ideal clocks before repair give -431 ps (`wc_alu` adder to its wrap register); after routing 308 ps at WC (see `make pnr`) | `make synth` |
+| GMII clocks | 125 MHz | met: none of their paths is listed, so they have at least the design's worst slack of 37 ps by the estimate; ideal clocks give 1.75 ns to spare, at the crossings | `make synth` |
+| XGMII receive clocks | 156.25 MHz | met: 137 ps by the estimate from `xgmii_rxd` to the frame check of port 9; ideal clocks give -610 ps (port 8) and -1,006 ps (port 9) on that input path; after routing about 1.95 ns at WC | `make synth` |
+| XGMII transmit clocks | 156.25 MHz | met: 370 ps by the estimate from `xgmii_txc_in` to `xgmii_txd_out`; ideal clocks give -62 ps (port 8, the same kind of path) and +10 ps (port 9, the Gray count crossing into the slot); after routing 1,740 ps at WC | `make synth` |
 | Transmit shims alone, one-step slot in use | 125 MHz, 156.25 MHz | met: XGMII 3 ps by the estimate from `txd_in` to `txd_out` and 44 ps on the slot accumulator, GMII at least 86 ps (99 ps on the slot accumulator); ideal clocks give -346 ps (XGMII) and -498 ps (GMII) on the slot accumulator. The report's check of one multiplier array fails here, as the shims hold none | `make synth TOP=wc_port_tx_pair FILELIST=syn/wc_port_tx_pair.f SDC=syn/wc_port_tx_pair.sdc` |
 | `wc_port_rx` flip-flops | 400 GMII, 800 XGMII | 396 GMII, 699 XGMII | `make synth` |
 | `wc_port_tx` flip-flops | 550 | 511 GMII, 529 XGMII with the one-step slot in use (one shim of each kind synthesized alone); in the product build the slot input is idle, so synthesis leaves out the slot logic | `make synth TOP=wc_port_tx_pair FILELIST=syn/wc_port_tx_pair.f SDC=syn/wc_port_tx_pair.sdc` |
