@@ -209,7 +209,7 @@ pnr` has not yet been run end to end with the final SDC.
 | Frame decode by tshark | every emitted frame | every frame of every passing chain and network test decodes with the expected fields | `make test` |
 | Line and branch coverage of the RTL | 90% | not met, and not measured over every list: on the current design the system list (27 of 27 runs pass under Verilator) with the time I/O and domain clock unit lists gives 80.0% of lines and 70.3% of branches; the chain and network lists add nothing, because no chain run ends in the time available (about 0.3 us of simulated time per CPU second; see `doc/verification_coverage.rst`), and the other unit lists were not run on this design | `make coverage` |
 | Formal proofs | Sync and Follow_Up pairing, event-FIFO conservation | every property proved (k-induction depth 4, or PDR), run on each unit's tree before the last merges; the same properties as SVA pass in `make test` on the merged tree | `make formal` |
-| CI time on eight cores | half an hour | the last landing's CI took 1,953 s (32.6 minutes), with `net_lock2` in `make test`; `make test` then used 13,394 CPU seconds, and `.ci/run` passed here on the final tree in CI_LOCAL | `.ci/run` |
+| CI time on eight cores | half an hour | not met: the last landing's CI took 1,953 s (32.6 minutes), with `net_lock2` in `make test`, which then used 13,394 CPU seconds; on the final tree `.ci/run` passed here in 2,473 s (41 minutes) while a coverage run and a synthesis shared the eight cores, with `make test` at 16,107 CPU seconds (365 runs, longest `net_lock2_short` at 1,646 s) | `.ci/run` |
 | Mutants | 30, at most two waived | 62 rows: 58 killed, 4 proved equivalent (m20, m52, m402, m502, each proof rerun by `make mutants`, see `doc/verification.rst`), none waived | `make mutants` |
 
 ## Known issues
