@@ -180,7 +180,10 @@ hold checks. That SDC asked for more, not less, so the same layout was timed
 against the final SDC for the figures above. Timed against the earlier one,
 it showed hold misses of 30 to 67 ps on crossings into three receive halves
 (GMII port 0 and both XGMII ports), which is what led to the change. `make
-pnr` has not yet been run end to end with the final SDC.
+pnr` has not yet been run end to end with the final SDC. The layout was made
+from the RTL as it stood before `wc_sync`, `wc_bmca` and `wc_pdelay` were
+split into smaller modules and the time I/O compare was fixed, and it has not
+been redone on the final design.
 
 | Item | Requirement | Measured | Target |
 |---|---|---|---|
