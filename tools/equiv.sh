@@ -7,13 +7,7 @@ set -uo pipefail
 top=$1; clock=$2; reset=$3; out=$4; gold=$5; gate=$6; shift 6
 wall=${EQUIV_WALL:-300}
 export TMPDIR=/tmp
-[ -n "${FLOW_HOME:-}" ] || { echo "FLOW_HOME must name the OpenROAD flow scripts folder"; exit 1; }
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-libs=()
-for kind in AO INVBUF OA SIMPLE; do
-  libs+=("$(ls "$lib_dir"/asap7sc7p5t_${kind}_RVT_SS_nldm_*.lib* | head -1)")
-done
-libs+=("$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
+source "$(dirname "$0")/asap7_libs.sh"
 
 rm -rf "$out"
 mkdir -p "$out/in/st"
