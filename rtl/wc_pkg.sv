@@ -294,10 +294,13 @@ package wc_pkg;
 
   // One-step slot, loaded into a transmit shim before its Sync is streamed.
   // prepared is the correction (ns x 2^16) of a frame whose SFD is stamped
-  // at count ref_count in lane 0, egress latency included. step is the
-  // correction gained per count (increment x rate ratio, ns x 2^16) and
-  // lane_term the extra for an SFD in lane 4. The slot must reach the shim
-  // before its count passes ref_count.
+  // at count ref_count in lane 0, without egress latency. It is shared by
+  // every port of the Sync, while sequence_id and latency (the port's egress
+  // latency register, signed ns x 2^16) are the port's own and the shim adds
+  // latency to prepared as it takes the slot. step is the correction gained
+  // per count (increment x rate ratio, ns x 2^16) and lane_term the extra for
+  // an SFD in lane 4. The slot should reach the shim before its count passes
+  // ref_count.
   typedef struct packed {
     logic [DOMAIN_W-1:0] domain;
     logic [7:0] domain_number;
@@ -306,6 +309,7 @@ package wc_pkg;
     logic [31:0] step;
     logic [COUNT_W-1:0] ref_count;
     logic [31:0] lane_term;
+    logic [31:0] latency;
   } wc_onestep_slot_t;
 
   // Interval timers and receipt timeouts
