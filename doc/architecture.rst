@@ -89,6 +89,27 @@ reports the raw timestamp with the frame's messageType, domain and sequenceId,
 which ``wc_msg`` matches to its records and hands to the owning unit
 (:doc:`transmit`).
 
+A one-step Sync needs its correctionField final when its last byte passes the
+shim, which is under 30 byte times after the start of frame. So the correction
+is prepared before the frame is committed and the shim finishes it with one
+add. The prepare runs once per one-step Sync and domain, however many master
+ports send it one-step. ``wc_sync`` computes, on the ALU's one-step channel, the
+correction P of a frame stamped at a reference count a little ahead of the
+present one, the correction gained per count (the step) and the extra for a
+start in lane 4. The request that carries them stays on the relay's transmit
+channel until ``wc_msg`` has loaded every slot it feeds, so that request is the
+one source register. ``wc_msg`` starts the slot handshakes of all one-step
+master ports in the same cycle. Each port's slot also gets the port's own
+sequenceId and egress latency, and the shim adds the latency to P as it takes
+the slot. From the reference count on, the shim adds the count advance times
+the step, and at the start of frame it inserts the sum and corrects the FCS. A
+port whose slot cannot be loaded in time sends the Sync with twoStepFlag set,
+and a Follow_Up follows it.
+
+Adding the egress latency unscaled by the rate ratio leaves an error of the
+latency times the rate offset, 20 ps for 100 ns of latency at 200 ppm, which
+is far inside the 1 ns that a relayed correction is allowed.
+
 Arithmetic
 ----------
 
@@ -157,7 +178,7 @@ beside ``make synth``.
    * - ``wc_csr``
      - 2,500
    * - ``wc_msg``
-     - 1,800
+     - 2,000
    * - ``wc_alu``
      - 1,500
    * - ``wc_bmca``
@@ -177,4 +198,32 @@ beside ``make synth``.
    * - ``wc_lclk``
      - 300
    * - Margin
-     - 1,000
+     - 800
+
+Relay latency budget
+--------------------
+
+A Sync must leave every idle master port within 1.5 us of its start of frame
+on the slave port. The worst case is a one-step Sync with its Follow_Up
+information TLV (94 bytes on the wire with preamble and FCS) received at 1G,
+which takes 0.752 us to arrive. The rest is split as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share
+     - Budget
+   * - Reception of a 94-byte frame at 1G
+     - 0.752 us
+   * - Core, from the last FCS byte in to the last master port's ``tlast``
+     - 0.44 us: receive crossing and parse about 0.07 us, the one shared
+       prepare about 0.1 us, the slot handshakes of all ports at once about
+       0.03 us, and nine frames of twelve words built and streamed from both
+       buffer banks
+   * - MAC queue and transmit latency, preamble included
+     - 0.3 us
+   * - Margin
+     - 8 ns
+
+A prepare per port does not fit. Nine prepares in turn took 0.39 to 0.47 us
+alone in the unit test of the earlier design.
