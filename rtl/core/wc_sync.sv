@@ -161,6 +161,8 @@ module wc_sync
   logic                                job_port_end        [JOBS];
   logic                                job_slot_sent       [JOBS];
   logic                                job_owner           [JOBS];
+  logic                                job_prepare         [JOBS];
+  logic               [ MAX_PORTS-1:0] job_prepare_mask    [JOBS];
   logic                                job_fup_done        [JOBS];
   logic                                free_found;
   logic               [     JOB_W-1:0] free_job;
@@ -234,6 +236,8 @@ module wc_sync
       .job_port_end        (job_port_end),
       .job_slot_sent       (job_slot_sent),
       .job_owner           (job_owner),
+      .job_prepare         (job_prepare),
+      .job_prepare_mask    (job_prepare_mask),
       .job_fup_done        (job_fup_done),
       .txq_valid           (txq_valid),
       .txq_head            (txq_head),
@@ -299,6 +303,8 @@ module wc_sync
       .job_port_end       (job_port_end),
       .job_slot_sent      (job_slot_sent),
       .job_owner          (job_owner),
+      .job_prepare        (job_prepare),
+      .job_prepare_mask   (job_prepare_mask),
       .job_fup_done       (job_fup_done),
       .servo_valid        (servo_valid),
       .terms_done         (terms_done),
@@ -424,9 +430,8 @@ module wc_sync
   assign tx_onestep_body = wc_tx_body_onestep_t'(tx.body);
 
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx.kind == TXK_SYNC &&
-      tx_onestep_body.one_step |-> $onehot(
-      tx.port_mask
-  ) && (tx.port_mask & regs.one_step_enable) != '0);
+      !tx.cancel && tx_onestep_body.one_step |-> tx.port_mask != '0 &&
+      (tx.port_mask & ~regs.one_step_enable) == '0);
 
 `ifndef SYNTHESIS
   // At most one Follow_Up per port for each relayed Sync

@@ -57,25 +57,27 @@ module wc_sync_control
     output logic [NUM_IRQ-1:0] irq_set,
 
     // Jobs
-    output logic                              job_start          [JOBS],
-    output wc_sync_job_start_t                job_start_data,
-    output logic                              job_stale          [JOBS],
-    input  logic                              free_found,
-    input  logic               [   JOB_W-1:0] free_job,
-    input  logic               [      ND-1:0] domain_sending,
-    input  logic               [      ND-1:0] domain_slot_sending,
-    input  logic               [  PORT_W-1:0] job_port           [JOBS],
-    input  logic               [DOMAIN_W-1:0] job_domain         [JOBS],
-    input  logic                              job_record_busy    [JOBS],
-    input  logic                              job_ingress_done   [JOBS],
-    input  logic                              job_stamped        [JOBS],
-    input  logic                              job_port_end       [JOBS],
-    input  logic                              job_slot_sent      [JOBS],
-    input  logic                              job_owner          [JOBS],
-    input  logic                              job_fup_done       [JOBS],
-    output logic                              txq_valid,
-    output wc_sync_tx_entry_t                 txq_head,
-    input  logic                              txq_pop,
+    output logic                               job_start          [JOBS],
+    output wc_sync_job_start_t                 job_start_data,
+    output logic                               job_stale          [JOBS],
+    input  logic                               free_found,
+    input  logic               [    JOB_W-1:0] free_job,
+    input  logic               [       ND-1:0] domain_sending,
+    input  logic               [       ND-1:0] domain_slot_sending,
+    input  logic               [   PORT_W-1:0] job_port           [JOBS],
+    input  logic               [ DOMAIN_W-1:0] job_domain         [JOBS],
+    input  logic                               job_record_busy    [JOBS],
+    input  logic                               job_ingress_done   [JOBS],
+    input  logic                               job_stamped        [JOBS],
+    input  logic                               job_port_end       [JOBS],
+    input  logic                               job_slot_sent      [JOBS],
+    input  logic                               job_owner          [JOBS],
+    input  logic                               job_prepare        [JOBS],
+    input  logic               [MAX_PORTS-1:0] job_prepare_mask   [JOBS],
+    input  logic                               job_fup_done       [JOBS],
+    output logic                               txq_valid,
+    output wc_sync_tx_entry_t                  txq_head,
+    input  logic                               txq_pop,
 
     // Domain state
     output wc_sync_pd_state_e                     pd_state       [NP][ND],
@@ -108,21 +110,27 @@ module wc_sync_control
 );
 
   // Domain state
-  logic              [   PORT_W-1:0] slave_port          [ND];
-  logic                              slave_valid         [ND];
-  logic              [    GEN_W-1:0] gen                 [ND];
-  logic                              relay_ok            [ND];
-  logic                              one_step_held       [ND];
-  logic                              gm_pending          [ND];
-  logic                              sync_timeout_pending[ND];
-  logic                              fup_timeout_pending [ND];
-  logic              [       ND-1:0] origin_pending;
-  logic              [MAX_PORTS-1:0] master_mask         [ND];
-  logic              [MAX_PORTS-1:0] eligible_mask       [ND];
-  logic                              slave_changed       [ND];
-  logic                              stamped_any         [ND];
-  logic              [       ND-1:0] prepare_any;
-  logic              [     JOBS-1:0] job_start_bits;
+  logic [   PORT_W-1:0] slave_port          [ND];
+  logic                 slave_valid         [ND];
+  logic [    GEN_W-1:0] gen                 [ND];
+  logic                 relay_ok            [ND];
+  logic                 one_step_held       [ND];
+  logic                 gm_pending          [ND];
+  logic                 sync_timeout_pending[ND];
+  logic                 fup_timeout_pending [ND];
+  logic [       ND-1:0] origin_pending;
+  logic [MAX_PORTS-1:0] master_mask         [ND];
+  logic [MAX_PORTS-1:0] eligible_mask       [ND];
+  logic                 slave_changed       [ND];
+  logic                 stamped_any         [ND];
+  logic [       ND-1:0] prepare_any;
+  logic [     JOBS-1:0] job_start_bits;
+  logic                 gm_self_vector      [ND];
+  logic                 prepare_start;
+
+  always_comb begin
+    for (int d = 0; d < ND; d++) gm_self_vector[d] = gm_self[d];
+  end
 
   // Queues
   logic              [$clog2(5)-1:0] tmr_free;
@@ -230,6 +238,8 @@ module wc_sync_control
       .one_step_enable     (one_step_enable),
       .count               (count),
       .job_owner           (job_owner),
+      .job_prepare         (job_prepare),
+      .gm_self             (gm_self_vector),
       .job_port            (job_port),
       .job_domain          (job_domain),
       .gm_pending          (gm_pending),
@@ -271,6 +281,7 @@ module wc_sync_control
       .pair_accept         (pair_accept),
       .record_start        (record_start),
       .record_port         (record_port),
+      .prepare_start       (prepare_start),
       .prepare_any         (prepare_any),
       .job_start           (job_start),
       .job_start_bits      (job_start_bits),
@@ -353,6 +364,7 @@ module wc_sync_control
       .rpt_domain          (rpt_domain),
       .record_start        (record_start),
       .record_port         (record_port),
+      .prepare_start       (prepare_start),
       .context_domain      (context_domain),
       .job_stale           (job_stale),
       .job_port            (job_port),
@@ -362,6 +374,8 @@ module wc_sync_control
       .job_stamped         (job_stamped),
       .job_port_end        (job_port_end),
       .job_slot_sent       (job_slot_sent),
+      .job_prepare         (job_prepare),
+      .job_slot_mask       (job_prepare_mask),
       .job_fup_done        (job_fup_done),
       .slave_port          (slave_port),
       .slave_valid         (slave_valid),

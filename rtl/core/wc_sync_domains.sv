@@ -36,22 +36,25 @@ module wc_sync_domains
     input logic    [DOMAIN_W-1:0] pair_domain,
 
     // Record updates
-    input logic                report_taken,
-    input logic                report_ends,
-    input logic [  PORT_W-1:0] rpt_port,
-    input logic [DOMAIN_W-1:0] rpt_domain,
-    input logic                record_start,
-    input logic [  PORT_W-1:0] record_port,
-    input logic [DOMAIN_W-1:0] context_domain,
-    input logic                job_stale       [JOBS],
-    input logic [  PORT_W-1:0] job_port        [JOBS],
-    input logic [DOMAIN_W-1:0] job_domain      [JOBS],
-    input logic                job_record_busy [JOBS],
-    input logic                job_ingress_done[JOBS],
-    input logic                job_stamped     [JOBS],
-    input logic                job_port_end    [JOBS],
-    input logic                job_slot_sent   [JOBS],
-    input logic                job_fup_done    [JOBS],
+    input logic                 report_taken,
+    input logic                 report_ends,
+    input logic [   PORT_W-1:0] rpt_port,
+    input logic [ DOMAIN_W-1:0] rpt_domain,
+    input logic                 record_start,
+    input logic                 prepare_start,
+    input logic [   PORT_W-1:0] record_port,
+    input logic [ DOMAIN_W-1:0] context_domain,
+    input logic                 job_stale       [JOBS],
+    input logic [   PORT_W-1:0] job_port        [JOBS],
+    input logic [ DOMAIN_W-1:0] job_domain      [JOBS],
+    input logic                 job_record_busy [JOBS],
+    input logic                 job_ingress_done[JOBS],
+    input logic                 job_stamped     [JOBS],
+    input logic                 job_port_end    [JOBS],
+    input logic                 job_slot_sent   [JOBS],
+    input logic                 job_prepare     [JOBS],
+    input logic [MAX_PORTS-1:0] job_slot_mask   [JOBS],
+    input logic                 job_fup_done    [JOBS],
 
     // Domain state
     output logic              [PORT_W-1:0] slave_port          [ND],
@@ -133,12 +136,22 @@ module wc_sync_domains
       if (report_taken) begin
         pd_state[rpt_port][rpt_domain] <= report_ends ? PD_IDLE : PD_BUSY;
       end
-      if (record_start) pd_state[record_port][context_domain] <= PD_BUSY;
+      if (record_start && !prepare_start) pd_state[record_port][context_domain] <= PD_BUSY;
       for (int j = 0; j < JOBS; j++) begin
         if (job_record_busy[j] && !job_stale[j]) begin
           if (job_stamped[j]) pd_state[job_port[j]][job_domain[j]] <= PD_STAMPED;
           if (job_port_end[j]) pd_state[job_port[j]][job_domain[j]] <= PD_IDLE;
-          if (job_slot_sent[j]) pd_state[job_port[j]][job_domain[j]] <= PD_SENT;
+        end
+
+        // The ports of a one-step request are sent once it is taken, and the
+        // ports still waiting are released when a prepare ends without one
+        if (job_prepare[j] && !job_stale[j]) begin
+          for (int p = 0; p < NP; p++) begin
+            if (pd_state[p][job_domain[j]] == PD_BUSY && one_step_enable[p]) begin
+              if (job_slot_sent[j] && job_slot_mask[j][p]) pd_state[p][job_domain[j]] <= PD_SENT;
+              if (job_port_end[j]) pd_state[p][job_domain[j]] <= PD_IDLE;
+            end
+          end
         end
         if (job_ingress_done[j] && !job_stale[j]) begin
           ingress_ok[job_domain[j]] <= 1'b1;
@@ -184,7 +197,8 @@ module wc_sync_domains
           one_step_held[action_domain] <= 1'b0;
           origin_pending[action_domain] <= 1'b0;
           for (int p = 0; p < NP; p++) begin
-            pd_state[p][action_domain] <= eligible_mask[action_domain][p] ? PD_SENT : PD_IDLE;
+            pd_state[p][action_domain] <= !eligible_mask[action_domain][p] ? PD_IDLE :
+                one_step_enable[p] ? PD_BUSY : PD_SENT;
           end
         end
         ACT_CLEAR: begin
@@ -225,6 +239,12 @@ module wc_sync_domains
   end
 
   // Assertions
+  assert property (@(posedge clk) disable iff (!rst_n) report_taken |-> 32'(rpt_port) < NP);
+  assert property (@(posedge clk) disable iff (!rst_n) record_start && !prepare_start |->
+      32'(record_port) < NP);
+  for (genvar j = 0; j < JOBS; j++) begin : g_job_sva
+    assert property (@(posedge clk) disable iff (!rst_n) job_prepare[j] |-> !job_record_busy[j]);
+  end
   assert property (@(posedge clk) disable iff (!rst_n) action == ACT_ORIGIN |->
       origin_pending[action_domain] && gm_self[action_domain] && !slave_valid[action_domain]);
   for (genvar d = 0; d < ND; d++) begin : g_domain_sva

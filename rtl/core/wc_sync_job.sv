@@ -1,9 +1,9 @@
 // One job slot of the Sync relay. A job runs one chain of ALU operations
-// (ingress conversion, one port's Follow_Up, or a domain's Follow_Up terms),
-// keeps its own intermediate values and raises its requests to the shared
-// ALU, context, lookup and transmit ports, where wc_sync arbitrates. The slot
-// holds one operand register pair, so a chain never needs a free ALU request
-// register to accept a response.
+// (ingress conversion, one port's Follow_Up, a domain's Follow_Up terms, or
+// the one-step prepare of a domain's Sync), keeps its own intermediate values
+// and raises its requests to the shared ALU, context, lookup and transmit
+// ports, where wc_sync arbitrates. The slot holds one operand register pair,
+// so a chain never needs a free ALU request register to accept a response.
 module wc_sync_job
   import wc_pkg::*;
   import wc_sync_pkg::*;
@@ -37,13 +37,14 @@ module wc_sync_job
     output logic                              uses_context,
     output logic                              sending,
 
-    input logic     context_ok,
-    input logic     context_ingress_ok,
-    input wc_time_t context_ingress,
-    input wc_ts80_t context_origin,
-    input wc_dur_t  context_base,
-    input wc_rate_t context_rate,
-    input logic     origin_word_ok,
+    input logic                     context_ok,
+    input logic                     context_ingress_ok,
+    input wc_time_t                 context_ingress,
+    input wc_ts80_t                 context_origin,
+    input wc_dur_t                  context_base,
+    input wc_rate_t                 context_rate,
+    input logic                     origin_word_ok,
+    input logic     [MAX_PORTS-1:0] slot_mask,
 
     output logic     alu_want,
     output logic     alu_onestep,
@@ -73,14 +74,16 @@ module wc_sync_job
     input  lookup_rsp_t lookup_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic                       tx_want,
-    output wc_dur_t                    tx_correction,
-    output logic                [15:0] tx_sequence_id,
-    output logic                       tx_one_step,
-    output logic                       tx_origin,
-    output wc_ts80_t                   tx_origin_time,
-    output wc_tx_body_onestep_t        tx_slot,
-    input  logic                       tx_grant,
+    output logic                                tx_want,
+    output wc_dur_t                             tx_correction,
+    output logic                [         15:0] tx_sequence_id,
+    output logic                                tx_one_step,
+    output logic                                tx_origin,
+    output wc_ts80_t                            tx_origin_time,
+    output wc_tx_body_onestep_t                 tx_slot,
+    output logic                [MAX_PORTS-1:0] tx_port_mask,
+    input  logic                                tx_grant,
+    input  logic                                tx_shown,
 
     output logic     context_base_write,
     output wc_dur_t  context_base_wdata,
@@ -145,6 +148,7 @@ module wc_sync_job
   logic                      origin;
   wc_time_t                  anchor_time;
   logic        [  ALU_W-1:0] rate_factor;
+  wc_ts80_t                  origin_ts;
 
   assign busy = state != JS_IDLE;
   assign alu_onestep = one_step;
@@ -204,10 +208,14 @@ module wc_sync_job
           end
         end
 
-        // A prepare converts its start count and looks ONESTEP_LEAD counts ahead
+        // A prepare converts its start count and looks ONESTEP_LEAD counts
+        // ahead. The egress latency is the port's own and the shim adds it.
         if (one_step) begin
-          alu_req.b = alu_req.b + {{(ALU_W - INCREMENT_W - ONESTEP_LEAD_LOG) {1'b0}},
-                                   regs.lclk_increment, {ONESTEP_LEAD_LOG{1'b0}}};
+          alu_req.b = {
+            {(ALU_W - INCREMENT_W - ONESTEP_LEAD_LOG) {1'b0}},
+            regs.lclk_increment,
+            {ONESTEP_LEAD_LOG{1'b0}}
+          };
         end
       end
       JS_TDIFF: begin
@@ -248,8 +256,8 @@ module wc_sync_job
         alu_req.shift = 7'd30;
         alu_req.tag = {4'(OP_STEP), TAG_INDEX};
 
-        // Domain time of the egress instant
-        if (origin) begin
+        // Domain time of the egress instant, or of the reference count
+        if (origin && !got[4]) begin
           alu_req.op = ALU_TSUM;
           alu_req.a = extend_time(anchor_time);
           alu_req.b = extend_dur(value[63:0]);
@@ -308,11 +316,16 @@ module wc_sync_job
         ctx_req.wdata[TIME_W-1:0] = value[TIME_W-1:0];
         ctx_req.wdata[W1_SEQUENCE_LSB+:16] = sequence_id;
 
-        // A grandmaster sends a Follow_Up information TLV of zeros
+        // A grandmaster sends a Follow_Up information TLV of zeros. A one-step
+        // prepare also writes the originTimestamp of its frames.
         if (origin) begin
           ctx_req.addr = ctx_domain_addr(domain, 2'd0);
           ctx_req.wdata = '0;
           ctx_req.wdata[W0_SEQUENCE_LSB+:16] = sequence_id;
+          if (one_step) begin
+            ctx_want = !write_drop && origin_word_ok;
+            ctx_req.wdata[W0_ORIGIN_LSB+:80] = origin_ts;
+          end
         end
       end
       JS_RECORD_WRITE: begin
@@ -328,10 +341,10 @@ module wc_sync_job
         ctx_req.addr = ctx_pd_addr(port, domain, 2'd2);
       end
       JS_BASE_WRITE: begin
-        ctx_want = 1'b1;
+        ctx_want = !(one_step && write_drop);
         ctx_req.write = 1'b1;
         ctx_req.addr = ctx_domain_addr(domain, 2'd2);
-        ctx_req.wdata[63:0] = context_base;
+        ctx_req.wdata[63:0] = one_step ? '0 : context_base;
         ctx_req.wdata[W2_RATE_LSB+:32] = context_rate;
       end
       JS_LOOKUP: lookup_want = 1'b1;
@@ -342,6 +355,10 @@ module wc_sync_job
   end
 
   assign tx_sequence_id = sequence_id;
+
+  // A prepare keeps the port mask of its request in the sequenceId register,
+  // which it does not need once its origin word is written
+  assign tx_port_mask = sequence_id[MAX_PORTS-1:0];
   assign tx_one_step = one_step;
   assign tx_origin = origin;
 
@@ -355,6 +372,8 @@ module wc_sync_job
     tx_correction = origin ? 64'(egress_domain_time.frac) : value[63:0];
   end
 
+  assign origin_ts = tx_origin_time;
+
   always_comb begin
     tx_slot = '0;
     tx_slot.prepared = value[63:0];
@@ -365,7 +384,7 @@ module wc_sync_job
   end
 
   // A prepare holds the loaded context from its start
-  assign uses_context = (one_step && state inside {JS_CONV, JS_CONV_WAIT}) ||
+  assign uses_context = (one_step && state inside {JS_CONV, JS_CONV_WAIT, JS_INGRESS_WRITE}) ||
       state inside {JS_RECORD_READ, JS_RECORD_WAIT, JS_TDIFF, JS_TDIFF_WAIT, JS_SCALE, JS_OFFSET,
                     JS_PAIR_WAIT, JS_SUM, JS_SUM_WAIT, JS_TX_CHECK, JS_TX, JS_LOOKUP,
                     JS_LOOKUP_WAIT, JS_LINK, JS_RATE, JS_RATE_WAIT, JS_DIFF, JS_DIFF_WAIT,
@@ -380,9 +399,9 @@ module wc_sync_job
   assign context_rate_wdata = saturate_rate(rsp_result);
 
   // Events to the relay state
-  assign ingress_done = state == JS_INGRESS_WRITE && ctx_grant;
+  assign ingress_done = state == JS_INGRESS_WRITE && ctx_grant && kind == JOB_INGRESS;
   assign stamped = state == JS_RECORD_WRITE && ctx_grant;
-  assign fup_done = state == JS_BASE_WRITE && ctx_grant;
+  assign fup_done = state == JS_BASE_WRITE && ctx_grant && kind == JOB_FUP;
 
   // Next state
   always_comb begin
@@ -404,7 +423,14 @@ module wc_sync_job
           state_next = JS_RECORD_WRITE;
         end
       end
-      JS_INGRESS_WRITE, JS_RECORD_WRITE: if (ctx_grant || write_drop) state_next = JS_IDLE;
+      JS_INGRESS_WRITE:
+      if (kind == JOB_PORT) begin
+        if (ctx_grant) state_next = JS_BASE_WRITE;
+        else if (write_drop) state_next = JS_IDLE;
+      end else if (ctx_grant || write_drop) begin
+        state_next = JS_IDLE;
+      end
+      JS_RECORD_WRITE: if (ctx_grant || write_drop) state_next = JS_IDLE;
       JS_RECORD_READ: if (ctx_grant) state_next = JS_RECORD_WAIT;
       JS_RECORD_WAIT:
       if (ctx_rsp_valid) begin
@@ -430,27 +456,37 @@ module wc_sync_job
       JS_PAIR_WAIT: if (got[1:0] == 2'b11 || (origin && got[0])) state_next = JS_SUM;
       JS_SUM: if (alu_grant) state_next = JS_SUM_WAIT;
       JS_SUM_WAIT: if (alu_rsp_valid) state_next = (one_step || origin) ? JS_STEP : JS_TX_CHECK;
-      JS_STEP: if (alu_grant) state_next = origin ? JS_SLOT_WAIT : JS_LANE;
+      JS_STEP: if (alu_grant) state_next = (origin && !got[4]) ? JS_SLOT_WAIT : JS_LANE;
       JS_LANE: if (alu_grant) state_next = JS_SLOT_WAIT;
       JS_SLOT_WAIT:
-      if (!origin) begin
+      if (!origin || got[4]) begin
         if (got[3:2] == 2'b11) state_next = JS_TX_CHECK;
       end else if (alu_rsp_valid) begin
-        state_next = alu_rsp.overflow ? JS_IDLE : JS_TX_CHECK;
-        port_end   = alu_rsp.overflow;
+        if (alu_rsp.overflow) begin
+          state_next = JS_IDLE;
+          port_end   = 1'b1;
+        end else begin
+          state_next = one_step ? JS_INGRESS_WRITE : JS_TX_CHECK;
+        end
       end
       JS_TX_CHECK:
-      if (!live) begin
+      if (!live || (one_step && slot_mask == '0)) begin
         state_next = JS_IDLE;
         port_end   = 1'b1;
       end else if (!origin || origin_word_ok) begin
         state_next = JS_TX;
       end
+
+      // A prepare whose domain was cleared before its request was shown
+      // leaves, so its slots are never loaded after the withdrawal
       JS_TX:
       if (tx_grant) begin
         state_next = JS_IDLE;
         port_end   = !one_step;
         slot_sent  = one_step;
+      end else if (one_step && !live && !tx_shown) begin
+        state_next = JS_IDLE;
+        port_end   = 1'b1;
       end
       JS_LOOKUP: if (lookup_grant) state_next = JS_LOOKUP_WAIT;
       JS_LOOKUP_WAIT: if (lookup_rsp_valid) state_next = JS_LINK;
@@ -467,9 +503,19 @@ module wc_sync_job
         state_next = live ? JS_SERVO : JS_IDLE;
       end
       JS_SERVO: state_next = JS_BASE_WRITE;
-      JS_BASE_WRITE: if (ctx_grant) state_next = JS_IDLE;
+      JS_BASE_WRITE:
+      if (kind == JOB_FUP) begin
+        if (ctx_grant) state_next = JS_IDLE;
+      end else if (ctx_grant) begin
+        state_next = JS_STEP;
+      end else if (write_drop) begin
+        state_next = JS_IDLE;
+      end
       default: state_next = JS_IDLE;
     endcase
+
+    // Every end of a prepare other than its request releases its ports
+    if (one_step && state != JS_IDLE && state_next == JS_IDLE) port_end = !slot_sent;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -496,7 +542,7 @@ module wc_sync_job
           OP_OFFSET, OP_LINK_SCALE: got[1] <= 1'b1;
           OP_RATE: got[2] <= 1'b1;
           OP_BASE: got[3] <= 1'b1;
-          OP_DIFF: got[4] <= 1'b1;
+          OP_DIFF, OP_ORIGIN: got[4] <= 1'b1;
           OP_STEP: got[2] <= 1'b1;
           OP_LANE: got[3] <= 1'b1;
           default: ;
@@ -536,6 +582,10 @@ module wc_sync_job
         value[TIME_W-1:0] <= ctx_rsp.rdata[TIME_W-1:0];
         sequence_id <= ctx_rsp.rdata[REC_SEQUENCE_LSB+:16];
       end
+
+      // P of an originated one-step Sync is the fraction of the domain time
+      if (state == JS_INGRESS_WRITE && kind == JOB_PORT && ctx_grant) value[63:16] <= '0;
+      if (state == JS_TX_CHECK && state_next == JS_TX && one_step) sequence_id <= 16'(slot_mask);
       if (lookup_rsp_valid) begin
         value[63:0]  <= lookup_rsp.mean_link_delay;
         value[95:64] <= lookup_rsp.neighbor_rate_ratio;
@@ -558,7 +608,12 @@ module wc_sync_job
   assert property (@(posedge clk) disable iff (!rst_n) tx_grant |-> tx_want);
   assert property (@(posedge clk) disable iff (!rst_n) servo_valid |-> got == 5'b11111);
   assert property (@(posedge clk) disable iff (!rst_n) busy && one_step |-> kind == JOB_PORT);
-  assert property (@(posedge clk) disable iff (!rst_n) busy && origin |-> !one_step);
-  assert property (@(posedge clk) disable iff (!rst_n) tx_want && one_step |-> got[3:0] == 4'b1111);
+  assert property (@(posedge clk) disable iff (!rst_n) tx_want && one_step |-> got[3:2] == 2'b11 &&
+      tx_port_mask != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) tx_shown && !tx_grant |=> tx_want && $stable(
+      {tx_slot, tx_port_mask}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) busy && one_step && origin |-> kind ==
+      JOB_PORT);
 
 endmodule

@@ -23,29 +23,31 @@ module wc_sync_jobs
     input wc_regs_t regs,
 
     // Job starts and state
-    input  logic                              job_start          [JOBS],
-    input  wc_sync_job_start_t                job_start_data,
-    input  logic                              job_stale          [JOBS],
-    input  wc_sync_pd_state_e                 pd_state           [  NP][ND],
-    input  wc_sync_state_e                    sync_state         [  ND],
-    input  logic                              ingress_ok         [  ND],
-    input  logic               [        15:0] held_sequence      [  ND],
-    output logic                              free_found,
-    output logic               [   JOB_W-1:0] free_job,
-    output logic                              any_context_user,
-    output logic                              fup_job_active,
-    output logic               [      ND-1:0] domain_sending,
-    output logic               [      ND-1:0] domain_slot_sending,
-    output logic               [  PORT_W-1:0] job_port           [JOBS],
-    output logic               [DOMAIN_W-1:0] job_domain         [JOBS],
-    output logic                              job_record_busy    [JOBS],
-    output logic                              job_ingress_done   [JOBS],
-    output logic                              job_stamped        [JOBS],
-    output logic                              job_port_end       [JOBS],
-    output logic                              job_slot_sent      [JOBS],
-    output logic                              job_owner          [JOBS],
-    output logic                              job_fup_done       [JOBS],
-    output logic                              servo_valid,
+    input  logic                               job_start          [JOBS],
+    input  wc_sync_job_start_t                 job_start_data,
+    input  logic                               job_stale          [JOBS],
+    input  wc_sync_pd_state_e                  pd_state           [  NP][ND],
+    input  wc_sync_state_e                     sync_state         [  ND],
+    input  logic                               ingress_ok         [  ND],
+    input  logic               [         15:0] held_sequence      [  ND],
+    output logic                               free_found,
+    output logic               [    JOB_W-1:0] free_job,
+    output logic                               any_context_user,
+    output logic                               fup_job_active,
+    output logic               [       ND-1:0] domain_sending,
+    output logic               [       ND-1:0] domain_slot_sending,
+    output logic               [   PORT_W-1:0] job_port           [JOBS],
+    output logic               [ DOMAIN_W-1:0] job_domain         [JOBS],
+    output logic                               job_record_busy    [JOBS],
+    output logic                               job_ingress_done   [JOBS],
+    output logic                               job_stamped        [JOBS],
+    output logic                               job_port_end       [JOBS],
+    output logic                               job_slot_sent      [JOBS],
+    output logic                               job_owner          [JOBS],
+    output logic                               job_prepare        [JOBS],
+    output logic               [MAX_PORTS-1:0] job_prepare_mask   [JOBS],
+    output logic                               job_fup_done       [JOBS],
+    output logic                               servo_valid,
 
     // Follow_Up terms of the loaded domain
     output logic                    terms_done,
@@ -118,40 +120,43 @@ module wc_sync_jobs
   localparam int unsigned TX_SOURCES = JOBS + 1;
   localparam int unsigned TX_SOURCE_W = $clog2(TX_SOURCES);
 
-  logic                            job_busy         [JOBS];
-  wc_sync_job_kind_e               job_kind         [JOBS];
-  logic                            job_live         [JOBS];
-  logic                            job_uses_context [JOBS];
-  logic                            job_sending      [JOBS];
-  logic                            job_context_ok   [JOBS];
-  logic                            job_alu_want     [JOBS];
-  logic                            job_alu_onestep  [JOBS];
-  alu_rsp_t                        job_alu_rsp      [JOBS];
-  logic                            job_tx_one_step  [JOBS];
-  logic                            job_tx_origin    [JOBS];
-  wc_ts80_t                        job_tx_time      [JOBS];
-  wc_tx_body_onestep_t             job_tx_slot      [JOBS];
-  alu_req_t                        job_alu_req      [JOBS];
-  logic                            job_alu_grant    [JOBS];
-  logic                            job_alu_rsp_valid[JOBS];
-  logic                            job_ctx_want     [JOBS];
-  ctx_req_t                        job_ctx_req      [JOBS];
-  logic                            job_ctx_grant    [JOBS];
-  logic                            job_ctx_rsp_valid[JOBS];
-  logic                            job_lookup_want  [JOBS];
-  logic                            job_lookup_grant [JOBS];
-  logic                            job_lookup_rsp   [JOBS];
-  logic                            job_tx_want      [JOBS];
-  wc_dur_t                         job_tx_correction[JOBS];
-  logic                [     15:0] job_tx_sequence  [JOBS];
-  logic                            job_tx_grant     [JOBS];
-  logic                [GEN_W-1:0] job_gen          [JOBS];
-  logic                            job_ctx_held     [JOBS];
-  logic                            job_base_write   [JOBS];
-  wc_dur_t                         job_base_wdata   [JOBS];
-  logic                            job_rate_write   [JOBS];
-  wc_rate_t                        job_rate_wdata   [JOBS];
-  logic                            job_servo        [JOBS];
+  logic                                job_busy         [JOBS];
+  wc_sync_job_kind_e                   job_kind         [JOBS];
+  logic                                job_live         [JOBS];
+  logic                                job_uses_context [JOBS];
+  logic                                job_sending      [JOBS];
+  logic                                job_context_ok   [JOBS];
+  logic                                job_alu_want     [JOBS];
+  logic                                job_alu_onestep  [JOBS];
+  alu_rsp_t                            job_alu_rsp      [JOBS];
+  logic                                job_tx_one_step  [JOBS];
+  logic                                job_tx_origin    [JOBS];
+  wc_ts80_t                            job_tx_time      [JOBS];
+  wc_tx_body_onestep_t                 job_tx_slot      [JOBS];
+  alu_req_t                            job_alu_req      [JOBS];
+  logic                                job_alu_grant    [JOBS];
+  logic                                job_alu_rsp_valid[JOBS];
+  logic                                job_ctx_want     [JOBS];
+  ctx_req_t                            job_ctx_req      [JOBS];
+  logic                                job_ctx_grant    [JOBS];
+  logic                                job_ctx_rsp_valid[JOBS];
+  logic                                job_lookup_want  [JOBS];
+  logic                                job_lookup_grant [JOBS];
+  logic                                job_lookup_rsp   [JOBS];
+  logic                                job_tx_want      [JOBS];
+  wc_dur_t                             job_tx_correction[JOBS];
+  logic                [         15:0] job_tx_sequence  [JOBS];
+  logic                                job_tx_grant     [JOBS];
+  logic                [    GEN_W-1:0] job_gen          [JOBS];
+  logic                                job_ctx_held     [JOBS];
+  logic                                job_base_write   [JOBS];
+  wc_dur_t                             job_base_wdata   [JOBS];
+  logic                                job_rate_write   [JOBS];
+  wc_rate_t                            job_rate_wdata   [JOBS];
+  logic                                job_servo        [JOBS];
+  logic                [MAX_PORTS-1:0] job_slot_mask    [JOBS];
+  logic                [MAX_PORTS-1:0] job_tx_mask      [JOBS];
+  logic                                job_tx_shown     [JOBS];
 
   // Free slot and slot views
   always_comb begin
@@ -176,19 +181,24 @@ module wc_sync_jobs
   // Jobs that hold a relay record of their port, when not stale
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
-      job_owner[j] = job_busy[j] && !job_stale[j] && job_kind[j] inside {JOB_PORT, JOB_RECORD};
+      job_owner[j] = job_busy[j] && !job_stale[j] && job_kind[j] inside {JOB_PORT, JOB_RECORD} &&
+          !job_tx_one_step[j];
     end
   end
 
-  // Job liveness against the current domain state
+  // Job liveness against the current domain state. A prepare holds no record
+  // of its own, and the ports it serves are those still waiting for it.
 
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
       job_record_busy[j] = 1'b0;
+      job_slot_mask[j]   = '0;
       for (int p = 0; p < NP; p++) begin
-        if (job_port[j] == PORT_W'(p) && pd_state[p][job_domain[j]] == PD_BUSY) begin
+        if (job_port[j] == PORT_W'(p) && pd_state[p][job_domain[j]] == PD_BUSY &&
+            !job_tx_one_step[j]) begin
           job_record_busy[j] = 1'b1;
         end
+        job_slot_mask[j][p] = pd_state[p][job_domain[j]] == PD_BUSY && regs.one_step_enable[p];
       end
     end
   end
@@ -198,7 +208,7 @@ module wc_sync_jobs
       job_live[j] = !job_stale[j];
       unique case (job_kind[j])
         JOB_PORT, JOB_RECORD:
-        job_live[j] = job_live[j] && job_record_busy[j] &&
+        job_live[j] = job_live[j] && (job_record_busy[j] || job_tx_one_step[j]) &&
             (!job_tx_origin[j] || gm_self[job_domain[j]]);
         JOB_FUP: job_live[j] = job_live[j] && sync_state[job_domain[j]] == SS_PAIRED;
         default: ;
@@ -247,6 +257,7 @@ module wc_sync_jobs
         .context_rate      (context_rate),
         .context_origin    (context_origin),
         .origin_word_ok    (ingress_ok[job_domain[j]]),
+        .slot_mask         (job_slot_mask[j]),
         .alu_want          (job_alu_want[j]),
         .alu_onestep       (job_alu_onestep[j]),
         .alu_req           (job_alu_req[j]),
@@ -270,7 +281,9 @@ module wc_sync_jobs
         .tx_origin         (job_tx_origin[j]),
         .tx_origin_time    (job_tx_time[j]),
         .tx_slot           (job_tx_slot[j]),
+        .tx_port_mask      (job_tx_mask[j]),
         .tx_grant          (job_tx_grant[j]),
+        .tx_shown          (job_tx_shown[j]),
         .context_base_write(job_base_write[j]),
         .context_base_wdata(job_base_wdata[j]),
         .context_rate_write(job_rate_write[j]),
@@ -370,6 +383,7 @@ module wc_sync_jobs
   logic                                  tx_origin;
   wc_ts80_t                              tx_time;
   wc_tx_body_onestep_t                   tx_slot;
+  logic                [  MAX_PORTS-1:0] tx_slot_mask;
   logic                [   DOMAIN_W-1:0] tx_domain;
 
   always_comb begin
@@ -396,6 +410,7 @@ module wc_sync_jobs
     tx_origin = job_tx_origin[0];
     tx_time = job_tx_time[0];
     tx_slot = job_tx_slot[0];
+    tx_slot_mask = job_tx_mask[0];
     fup_body.correction = job_tx_correction[0];
     fup_body.sequence_id = job_tx_sequence[0];
     for (int j = 1; j < JOBS; j++) begin
@@ -406,6 +421,7 @@ module wc_sync_jobs
         tx_origin = job_tx_origin[j];
         tx_time = job_tx_time[j];
         tx_slot = job_tx_slot[j];
+        tx_slot_mask = job_tx_mask[j];
         fup_body.correction = job_tx_correction[j];
         fup_body.sequence_id = job_tx_sequence[j];
       end
@@ -434,9 +450,11 @@ module wc_sync_jobs
       end
       tx.body = TX_BODY_W'(fup_body);
 
-      // One-step Sync of one port, with its slot values
+      // One-step Sync of every port that waits for the prepare
       if (tx_one_step) begin
+        tx.port_mask = tx_slot_mask;
         tx.kind = TXK_SYNC;
+        tx.ref_id = held_sequence[tx_domain];
         tx.body = TX_BODY_W'(tx_slot);
       end
     end
@@ -445,7 +463,8 @@ module wc_sync_jobs
   always_comb begin
     txq_pop = tx_valid && tx_ready && tx_source == '0;
     for (int j = 0; j < JOBS; j++) begin
-      job_tx_grant[j] = tx_valid && tx_ready && tx_source == TX_SOURCE_W'(j + 1);
+      job_tx_shown[j] = tx_valid && tx_source == TX_SOURCE_W'(j + 1);
+      job_tx_grant[j] = job_tx_shown[j] && tx_ready;
     end
   end
 
@@ -464,6 +483,18 @@ module wc_sync_jobs
       tx
   ));
   assert property (@(posedge clk) disable iff (!rst_n) lookup_rsp_valid |-> fup_job_active);
+  logic [JOBS-1:0] prepare_busy;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      prepare_busy[j] = job_busy[j] && job_tx_one_step[j];
+      job_prepare[j] = prepare_busy[j];
+      job_prepare_mask[j] = job_tx_mask[j];
+    end
+  end
+
+  // One prepare at a time, because a prepare holds the loaded context
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(prepare_busy));
   for (genvar j = 0; j < JOBS; j++) begin : g_job_sva
     assert property (@(posedge clk) disable iff (!rst_n) job_ctx_grant[j] && job_stale[j] &&
         job_kind[j] inside {JOB_INGRESS, JOB_PORT} |-> job_ctx_held[j]);

@@ -27,6 +27,8 @@ module wc_sync_sequencer
     input logic              [MAX_PORTS-1:0] one_step_enable,
     input logic              [  COUNT_W-1:0] count,
     input logic                              job_owner           [JOBS],
+    input logic                              job_prepare         [JOBS],
+    input logic                              gm_self             [  ND],
     input logic              [   PORT_W-1:0] job_port            [JOBS],
     input logic              [ DOMAIN_W-1:0] job_domain          [JOBS],
     input logic                              gm_pending          [  ND],
@@ -81,6 +83,7 @@ module wc_sync_sequencer
     output logic                      pair_accept,
 
     output logic                            record_start,
+    output logic                            prepare_start,
     output logic               [PORT_W-1:0] record_port,
     output logic               [    ND-1:0] prepare_any,
     output logic                            job_start     [JOBS],
@@ -101,15 +104,16 @@ module wc_sync_sequencer
   logic           [ DOMAIN_W-1:0] rx_domain;
   logic                           pair_write_done;
   logic           [MAX_PORTS-1:0] two_step_mask;
-  logic                           prepare_wait    [NP][ND];
-  logic                           record_prepare;
+  logic                           prepare_wait         [NP][ND];
   logic                           report_one_step;
+  logic           [MAX_PORTS-1:0] origin_two_step_mask;
 
   assign rx_domain = rx.domain;
   assign rx_one_step = rx.msg_type == MSG_SYNC && (rx.flags & FLAG_TWO_STEP) == '0;
 
-  // Ports that relay a one-step Sync one-step are requested after their prepare
+  // Ports that send one-step are requested after the prepare, all at once
   assign two_step_mask = eligible_mask[rx_domain] & ~(rx_one_step ? one_step_enable : '0);
+  assign origin_two_step_mask = eligible_mask[action_domain] & ~one_step_enable;
 
   // Decision
   always_comb begin
@@ -266,12 +270,14 @@ module wc_sync_sequencer
     end
     report_match = report_match && rpt.kind == TXK_SYNC && 32'(rpt_domain) < ND &&
         rpt.ref_id == held_sequence[rpt_domain];
-    // A one-step Sync that left one-step ends its relay without a Follow_Up
+    // A Sync requested one-step that left one-step ends its relay without a
+    // Follow_Up. Every Sync of a grandmaster domain is requested one-step on
+    // its one-step ports.
     report_one_step = 1'b0;
     for (int p = 0; p < NP; p++) begin
       for (int d = 0; d < ND; d++) begin
-        if (rpt_port == PORT_W'(p) && rpt_domain == DOMAIN_W'(d) && one_step_held[d] &&
-            one_step_enable[p]) begin
+        if (rpt_port == PORT_W'(p) && rpt_domain == DOMAIN_W'(d) &&
+            (one_step_held[d] || !slave_valid[d]) && one_step_enable[p]) begin
           report_one_step = 1'b1;
         end
       end
@@ -282,12 +288,14 @@ module wc_sync_sequencer
     report_start = rpt_valid && rpt_ready && report_match && !report_ends;
   end
 
-  // A one-step port waits for its prepare with its record busy and no job on it
+  // One-step ports wait for the prepare of their domain with their records
+  // busy and no job on them
   always_comb begin
     for (int d = 0; d < ND; d++) begin
       prepare_any[d] = 1'b0;
       for (int p = 0; p < NP; p++) begin
-        prepare_wait[p][d] = pd_state[p][d] == PD_BUSY && one_step_held[d] && one_step_enable[p];
+        prepare_wait[p][d] = pd_state[p][d] == PD_BUSY && one_step_enable[p] &&
+            (one_step_held[d] || (!slave_valid[d] && gm_self[d]));
         for (int j = 0; j < JOBS; j++) begin
           if (job_owner[j] && job_port[j] == PORT_W'(p) && job_domain[j] == DOMAIN_W'(d)) begin
             prepare_wait[p][d] = 1'b0;
@@ -295,23 +303,31 @@ module wc_sync_sequencer
         end
         if (prepare_wait[p][d]) prepare_any[d] = 1'b1;
       end
+      for (int j = 0; j < JOBS; j++) begin
+        if (job_prepare[j] && job_domain[j] == DOMAIN_W'(d)) prepare_any[d] = 1'b0;
+      end
     end
   end
 
-  // Stamped records and waiting prepares of the loaded domain
+  // The prepare of the loaded domain comes ahead of its stamped records
+  logic record_prepare;
+
   always_comb begin
     record_found = 1'b0;
     record_port = '0;
     record_prepare = 1'b0;
+    for (int d = 0; d < ND; d++) begin
+      if (context_domain == DOMAIN_W'(d) && prepare_any[d]) record_prepare = 1'b1;
+    end
     for (int p = NP - 1; p >= 0; p--) begin
-      if (pd_state[p][context_domain] == PD_STAMPED || prepare_wait[p][context_domain]) begin
+      if (pd_state[p][context_domain] == PD_STAMPED) begin
         record_found = 1'b1;
-        record_port = PORT_W'(p);
-        record_prepare = prepare_wait[p][context_domain];
+        record_port  = PORT_W'(p);
       end
     end
-    record_start = record_found && context_ready && context_idle && free_found &&
-        sequencer == SQ_IDLE && !sequencer_claim && !(rpt_valid && rpt_ready);
+    record_start = (record_found || record_prepare) && context_ready && context_idle &&
+        free_found && sequencer == SQ_IDLE && !sequencer_claim && !(rpt_valid && rpt_ready);
+    prepare_start = record_start && record_prepare;
   end
 
   // Job start
@@ -353,8 +369,10 @@ module wc_sync_sequencer
 
       if (record_prepare) begin
         job_start_data.kind = JOB_PORT;
+        job_start_data.port = '0;
         job_start_data.one_step = 1'b1;
         job_start_data.raw_ts.count = count;
+        job_start_data.sequence_id = held_sequence[context_domain];
       end
     end
     for (int j = 0; j < JOBS; j++) begin
@@ -415,8 +433,8 @@ module wc_sync_sequencer
         cnt_entry.reason = discard_reason;
       end
       ACT_ORIGIN: begin
-        txq_push = eligible_mask[action_domain] != '0;
-        txq_entry.port_mask = eligible_mask[action_domain];
+        txq_push = origin_two_step_mask != '0;
+        txq_entry.port_mask = origin_two_step_mask;
         txq_entry.domain = action_domain;
         txq_entry.ref_id = held_sequence[action_domain] + 16'd1;
       end
