@@ -455,18 +455,26 @@ module tb_sync;
     end
   end
 
-  // One-step Sync requests: slot values against the relay equation with the
-  // egress time taken at the reference count
+  // One-step Sync requests: one for each one-step Sync of a domain, naming
+  // every one-step master port of the Sync, with the slot values against the
+  // relay equation with the egress time taken at the reference count and no
+  // egress latency
   int unsigned onestep_seen = 0;
+  int unsigned onestep_ports_seen = 0;
   int unsigned onestep_log_done = 0;
   int onestep_margin_min = 1 << 20;
   bit onestep_expect[int];
+  logic [MAX_PORTS-1:0] onestep_mask_expect[int];
+  logic [MAX_PORTS-1:0] onestep_mask_optional[int];
+  bit onestep_requested[int];
+  units_t onestep_ref_time[int];
+  logic [COUNT_W-1:0] onestep_ref_count[int];
 
   always @(posedge clk) begin
     while (onestep_log_done < msg.onestep_log.size()) begin
       wc_tx_req_t req;
       wc_tx_body_onestep_t body;
-      int port;
+      logic [MAX_PORTS-1:0] optional;
       int key;
       int margin;
       units_t ref_time;
@@ -477,33 +485,49 @@ module tb_sync;
       req  = msg.onestep_log[onestep_log_done].req;
       body = wc_tx_body_onestep_t'(req.body);
       onestep_log_done++;
+      if (gm.owned[req.domain]) continue;
       onestep_seen++;
+      onestep_ports_seen += $countones(req.port_mask);
       checks++;
-      port = -1;
-      for (int p = 0; p < NP; p++) if (req.port_mask[p]) port = p;
-      if ($countones(req.port_mask) != 1 || req.kind != TXK_SYNC) begin
+      key = info_key(req.domain, req.ref_id);
+      if (req.kind != TXK_SYNC || req.port_mask == '0) begin
         fail($sformatf("one-step request with mask %h kind %0d", req.port_mask, req.kind));
         continue;
       end
-      key = info_key(req.domain, req.ref_id);
-      if (!onestep_expect.exists(port_key(req.domain, req.ref_id, port))) begin
-        fail($sformatf(
-             "unexpected one-step Sync on port %0d domain %0d ref %0d", port, req.domain, req.ref_id
-             ));
+      if (!onestep_mask_expect.exists(key)) begin
+        fail($sformatf("unexpected one-step request domain %0d ref %0d", req.domain, req.ref_id));
         continue;
       end
-      onestep_expect.delete(port_key(req.domain, req.ref_id, port));
+      if (onestep_requested.exists(key)) begin
+        fail($sformatf("second one-step request for domain %0d Sync %0d", req.domain, req.ref_id));
+      end
+      onestep_requested[key] = 1'b1;
+      optional = onestep_mask_optional.exists(key) ? onestep_mask_optional[key] : '0;
+      if ((req.port_mask & ~onestep_mask_expect[key]) != '0 ||
+          (onestep_mask_expect[key] & ~optional & ~req.port_mask) != '0) begin
+        fail($sformatf(
+             "one-step request domain %0d ref %0d with mask %h, expected %h (%h optional)",
+             req.domain,
+             req.ref_id,
+             req.port_mask,
+             onestep_mask_expect[key],
+             optional
+             ));
+      end
+      for (int p = 0; p < NP; p++) begin
+        if (req.port_mask[p]) onestep_expect.delete(port_key(req.domain, req.ref_id, p));
+      end
 
       // Reference count and its LocalClock time, from this testbench's own clock
       margin = int'(signed'(20'(body.ref_count - msg.onestep_log[onestep_log_done-1].count)));
       if (margin < onestep_margin_min) onestep_margin_min = margin;
       ref_time = msg.onestep_log[onestep_log_done-1].now_units + units_t'(margin) *
           units_t'(INCREMENT);
+      onestep_ref_time[key] = ref_time;
+      onestep_ref_count[key] = body.ref_count;
       expected = relay_correction(
         info[key].correction,
-        ref_time + extend32(
-          regs.egress_latency[port]
-        ) - info[key].ingress,
+        ref_time - info[key].ingress,
         extend64(
           info[key].mean_link_delay
         ),
@@ -536,6 +560,86 @@ module tb_sync;
              ));
       end
     end
+  end
+
+  // One-step frames as the shim completes them: the slot values carried to the
+  // stamped count and lane, plus the port's egress latency, against the relay
+  // equation at the egress time
+  int unsigned onestep_frames = 0;
+  int unsigned onestep_frames_rollover = 0;
+  int unsigned onestep_frame_done = 0;
+  real onestep_frame_worst = 0.0;
+
+  function automatic units_t shim_correction(
+      input wc_tx_body_onestep_t body, input logic [COUNT_W-1:0] stamp_count,
+      input logic [LANE_W-1:0] lane, input logic [31:0] latency);
+    units_t advance;
+    advance = units_t'(signed'(20'(stamp_count - body.ref_count)));
+    return extend64(
+        body.prepared
+    ) + advance * units_t'(body.step) + ((lane == 3'd4) ? units_t'(body.lane_term) : 0) + extend32(
+        latency
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    while (onestep_frame_done < msg.onestep_sent.size()) begin
+      int key;
+      real expected;
+      real error;
+      units_t carried;
+      key = info_key(msg.onestep_sent[onestep_frame_done].domain,
+                     msg.onestep_sent[onestep_frame_done].ref_id);
+      onestep_frame_done++;
+      if (gm.owned[msg.onestep_sent[onestep_frame_done-1].domain] || !info.exists(key)) continue;
+      onestep_frames++;
+      checks++;
+      carried = shim_correction(
+        msg.onestep_sent[onestep_frame_done-1].body,
+        msg.onestep_sent[onestep_frame_done-1].count,
+        msg.onestep_sent[onestep_frame_done-1].lane,
+        regs.egress_latency[msg.onestep_sent[onestep_frame_done-1].port]
+      );
+      expected = relay_correction(
+        info[key].correction,
+        msg.onestep_sent[onestep_frame_done-1].stamp - info[key].ingress,
+        extend64(
+          info[key].mean_link_delay
+        ),
+        info[key].rate,
+        info[key].neighbor_rate
+      );
+      error = units_real(carried) - expected;
+      if (error < 0.0) error = -error;
+      if (error > onestep_frame_worst) onestep_frame_worst = error;
+      if (error > 65536.0) begin
+        fail($sformatf(
+             "one-step frame on port %0d domain %0d ref %0d: correction off by %0.3f ns",
+             msg.onestep_sent[onestep_frame_done-1].port,
+             msg.onestep_sent[onestep_frame_done-1].domain,
+             msg.onestep_sent[onestep_frame_done-1].ref_id,
+             error / 65536.0
+             ));
+      end
+      if (onestep_ref_time.exists(
+              key
+          ) && onestep_ref_time[key] / SECOND_UNITS !=
+              msg.onestep_sent[onestep_frame_done-1].stamp / SECOND_UNITS) begin
+        onestep_frames_rollover++;
+      end
+    end
+  end
+
+  // A request is held unchanged until it is taken
+  logic       tx_waiting = 1'b0;
+  wc_tx_req_t tx_last;
+
+  always @(posedge clk) begin
+    if (rst_n && tx_waiting && !(tx_valid && tx == tx_last)) begin
+      fail("transmit request changed or dropped before tx_ready");
+    end
+    tx_waiting <= rst_n && tx_valid && !tx_ready;
+    tx_last <= tx;
   end
 
   // Servo samples
@@ -831,6 +935,7 @@ module tb_sync;
         sync_expect[domain].push_back('{mask & ~regs.one_step_enable, sequence_id, 1'b0});
       end
       mask = mask & regs.one_step_enable;
+      if (mask != '0) onestep_mask_expect[key] = mask;
       for (int p = 0; p < NP; p++) begin
         if (mask[p]) onestep_expect[port_key(domain, sequence_id, p)] = 1'b1;
       end
@@ -1056,34 +1161,73 @@ module tb_sync;
     end
   endtask
 
-  // Time from the offer of a one-step Sync to the last of nine one-step
-  // requests, with the ALU, the context port and the transmit channel free
+  // Time from the offer of a one-step Sync to its one request for nine
+  // one-step ports, and from the start of the prepare to that request, with the
+  // ALU, the context port and the transmit channel free
+  function automatic bit onestep_request(input wc_tx_req_t req);
+    wc_tx_body_onestep_t body;
+    body = wc_tx_body_onestep_t'(req.body);
+    return req.kind == TXK_SYNC && !req.cancel && body.one_step;
+  endfunction
+
+  longint unsigned onestep_offer_cycles  [$];
+  longint unsigned onestep_prepare_cycles[$];
+
   task automatic onestep_timing(input int slave);
     int unsigned seen;
     longint unsigned start;
-    longint unsigned first;
+    longint unsigned prepared;
     set_roles(0, slave, 9);
     regs.one_step_enable = '1;
     msg.tx_ready_percent = 100;
     msg.ctx_ready_percent = 100;
+    msg.onestep_ready_delay = 0;
     alu_ready_percent = 100;
     rx_offer_at_once = 1'b1;
     wait_cycles(20);
     seen = onestep_seen;
+    prepared = 0;
     send_onestep(0, slave, next_sequence[0]++, 0, 200);
+    @(posedge clk);
+    while (!rx_valid) @(posedge clk);
     start = cycle;
-    first = 0;
-    while (onestep_seen < seen + 9 && cycle < start + 5000) begin
+    while (!(tx_valid && onestep_request(
+        tx
+    )) && cycle < start + 5000) begin
+      if (dut.control.prepare_start) prepared = cycle;
       @(posedge clk);
-      if (first == 0 && onestep_seen > seen) first = cycle - start;
     end
-    if (onestep_seen < seen + 9) fail("nine one-step requests not seen within 5000 cycles");
-    $display("one-step timing: first of 9 requests %0d cycles, last %0d cycles after the offer",
-             first, cycle - start);
+    if (cycle >= start + 5000) begin
+      fail("no one-step request within 5000 cycles");
+    end else begin
+      if ($countones(tx.port_mask) != 9) begin
+        fail($sformatf("one-step request for %0d ports, expected 9", $countones(tx.port_mask)));
+      end
+      if (prepared == 0) fail("no prepare start seen before the request");
+      onestep_offer_cycles.push_back(cycle - start);
+      onestep_prepare_cycles.push_back(cycle - prepared);
+      $display(
+          "one-step timing: request for 9 ports %0d cycles after the offer, %0d after the prepare started",
+          cycle - start, cycle - prepared);
+    end
+    wait_cycles(20);
+    if (onestep_seen != seen + 1) fail("the one-step Sync gave more than one request");
     rx_offer_at_once = 1'b0;
     msg.ctx_ready_percent = 80;
     pause_round();
   endtask
+
+  // A port leaves the relays of a domain: it may miss their one-step requests
+  // and gets none of their Follow_Ups
+  function automatic void disturb_port(input int domain, input int port);
+    foreach (info[k]) begin
+      if (k / 65536 == domain) begin
+        forbid_port[port_key(domain, 16'(k%65536), port)] = 1'b1;
+        if (!onestep_mask_optional.exists(k)) onestep_mask_optional[k] = '0;
+        onestep_mask_optional[k][port] = 1'b1;
+      end
+    end
+  endfunction
 
   // One-step egress: one-step master ports get a one-step Sync request with its
   // slot values once the Follow_Up terms are ready, two-step ports at once.
@@ -1123,7 +1267,7 @@ module tb_sync;
         if (down >= 0) begin
           wait_cycles($urandom_range(60));
           port_up[down] = 1'b0;
-          foreach (info[k]) if (k / 65536 == 0) forbid_port[port_key(0, 16'(k%65536), down)] = 1;
+          for (int d = 0; d < ND; d++) disturb_port(d, down);
           wait_cycles(200);
           port_up[down] = 1'b1;
         end
@@ -1152,6 +1296,202 @@ module tb_sync;
     onestep_timing(slave0);
     $display("one-step requests %0d, smallest reference count margin %0d", onestep_seen,
              onestep_margin_min);
+  endtask
+
+  // One-step requests held by a slow transmit channel. While a request is
+  // offered, a port of it goes down, leaves the master role, or the domain's
+  // grandmaster changes. Once a grandmaster change comes during the prepare,
+  // before any request is shown.
+  task automatic wait_onestep_offer(input int limit, output bit seen);
+    longint unsigned start;
+    start = cycle;
+    seen  = 1'b0;
+    while (cycle < start + limit && !seen) begin
+      @(posedge clk);
+      seen = tx_valid && onestep_request(tx);
+    end
+  endtask
+
+  task automatic test_onestep_hold();
+    int slave;
+    int victim;
+    int cases[string];
+    bit seen;
+    logic [15:0] sequence_id;
+    logic [MAX_PORTS-1:0] offered_mask;
+    wc_tx_req_t offered;
+    slave = $urandom_range(NP - 1);
+    msg.fallback_percent = 30;
+    msg.drop_percent = 5;
+    wait_cycles(20);
+    for (int round = 0; round < 16; round++) begin
+      port_up = '1;
+      set_roles(0, slave, 9);
+      regs.one_step_enable = (round % 4 == 3) ? MAX_PORTS'($urandom()) | MAX_PORTS'(3) : '1;
+      msg.onestep_ready_delay = 20 + $urandom_range(180);
+      wait_cycles(2);
+      sequence_id = next_sequence[0]++;
+      send_onestep(0, slave, sequence_id, round % 2 == 1, 400);
+
+      if (round % 5 == 4) begin
+        // Grandmaster change while the prepare runs: no request may follow
+        while (!dut.control.prepare_start) @(posedge clk);
+        wait_cycles(1 + $urandom_range(20));
+        if (tx_valid && onestep_request(tx)) fail("prepare ended sooner than expected");
+        gm_change[0] = 1'b1;
+        @(posedge clk);
+        gm_change[0] = 1'b0;
+        sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+        info[info_key(0, sequence_id)].relay = EXPECT_NONE;
+        wait_cycles(400);
+        if (onestep_requested.exists(info_key(0, sequence_id))) begin
+          fail("one-step request after a grandmaster change during its prepare");
+        end
+        cases["gm change during prepare"]++;
+        pause_round();
+        continue;
+      end
+
+      wait_onestep_offer(3000, seen);
+      if (!seen) begin
+        fail("no one-step request offered");
+        continue;
+      end
+      offered = tx;
+      offered_mask = tx.port_mask;
+      victim = -1;
+      for (int p = 0; p < NP; p++) begin
+        if (offered_mask[p] && (victim < 0 || $urandom_range(2) == 0)) victim = p;
+      end
+      wait_cycles(1 + $urandom_range(10));
+      if (!(tx_valid && tx == offered)) fail("one-step request not held while tx_ready is low");
+      unique case (round % 5)
+        0: begin
+          port_up[victim] = 1'b0;
+          for (int d = 0; d < ND; d++) disturb_port(d, victim);
+          cases["link down while offered"]++;
+        end
+        1: begin
+          port_role[0][victim] = ROLE_DISABLED;
+          disturb_port(0, victim);
+          cases["role change while offered"]++;
+        end
+        2: begin
+          gm_change[0] = 1'b1;
+          @(posedge clk);
+          gm_change[0] = 1'b0;
+          sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+          info[info_key(0, sequence_id)].relay = EXPECT_NONE;
+          cases["gm change while offered"]++;
+        end
+        default: cases["slow transmit channel"]++;
+      endcase
+
+      // The request stays as it was until taken
+      while (tx_valid && onestep_request(
+          tx
+      )) begin
+        if (tx != offered) fail("one-step request changed while offered");
+        @(posedge clk);
+      end
+      wait_cycles(300);
+      port_up = '1;
+      pause_round();
+    end
+    msg.onestep_ready_delay = 0;
+    foreach (cases[name]) $display("hold case %s: %0d", name, cases[name]);
+    if (cases.size() != 5) fail("a hold case was not reached");
+
+    // Every port sends one-step again
+    port_up = '1;
+    set_roles(0, slave, 9);
+    regs.one_step_enable = '1;
+    for (int round = 0; round < 3; round++) begin
+      send_onestep(0, slave, next_sequence[0]++, round % 2 == 1, 400);
+      pause_round();
+    end
+  endtask
+
+  // One-step relays whose reference count and stamp lie in different seconds,
+  // with negative and positive incoming corrections and large rate offsets
+  task automatic test_onestep_rollover();
+    int slave;
+    slave = $urandom_range(NP - 1);
+    set_roles(0, slave, 9);
+    msg.fallback_percent = 20;
+    msg.send_delay_max   = 300;
+    wait_cycles(20);
+    for (int round = 0; round < 24; round++) begin
+      regs.one_step_enable = (round % 3 == 2) ? MAX_PORTS'($urandom()) : '1;
+      set_clock_before_rollover(250 + $urandom_range(600));
+      send_onestep(0, slave, next_sequence[0]++, round % 2 == 0, 900);
+      pause_round();
+    end
+    $display("one-step frames %0d, %0d with a second boundary between reference and stamp",
+             onestep_frames, onestep_frames_rollover);
+    if (onestep_frames_rollover == 0) begin
+      fail("no one-step frame had a second boundary between its reference count and its stamp");
+    end
+  endtask
+
+  // One-step origination: two grandmaster domains with one-step ports beside a
+  // relaying domain, fallback and dropped reports, anchors moved, a slow ALU
+  task automatic test_onestep_origin();
+    int slave1;
+    units_t start;
+    gm.owned[0] = 1'b1;
+    gm.owned[2] = 1'b1;
+    gm.reanchor_min = 40;
+    gm.reanchor_max = 400;
+    gm.rate_changes = 1'b1;
+    set_roles(0, -1, 4);
+    set_roles(2, -1, 9);
+    slave1 = $urandom_range(NP - 1);
+    set_roles(1, slave1, 6);
+    regs.one_step_enable = '1;
+    msg.drop_percent = 5;
+    msg.fallback_percent = 30;
+    msg.send_delay_max = 200;
+    start = units_t'($urandom_range(100000) + 1000) * SECOND_UNITS + SECOND_UNITS -
+        units_t'(3000 + $urandom_range(2000)) * NS_UNITS + units_t'($urandom_range(65535));
+    gm.start_clock(0, start, random_rate(200));
+    gm.start_clock(2, units_t'({$urandom(), $urandom()}) & 128'hFFFF_FFFF_FFFF, random_rate(300));
+    gm_self[0] = 1'b1;
+    gm_self[2] = 1'b1;
+    msg.sync_interval_cycles[0] = 2000;
+    msg.sync_interval_cycles[2] = 1500;
+    for (int round = 0; round < 16; round++) begin
+      wait_origin(0);
+      alu_ready_percent = (round % 3 == 1) ? 30 : 70;
+      msg.tx_ready_percent = (round % 5 == 4) ? 20 : 80;
+      if (round % 2 == 0) relay_round(1, 300);
+      else send_onestep(1, slave1, next_sequence[1]++, 1, 400);
+      wait_cycles(900);
+
+      // Roles change only between a Follow_Up and the next tick. The one-step
+      // ports change with the ticks of both domains stopped and their relays done.
+      set_roles(0, -1, (round % 9) + 1);
+      if (round % 4 == 3) begin
+        msg.sync_interval_cycles[0] = 0;
+        msg.sync_interval_cycles[2] = 0;
+        wait_cycles(3000);
+        regs.one_step_enable = (round % 8 == 3) ? MAX_PORTS'($urandom()) : '1;
+        msg.sync_interval_cycles[0] = 2000;
+        msg.sync_interval_cycles[2] = 1500;
+      end
+      pause_round();
+    end
+    msg.sync_interval_cycles[0] = 0;
+    msg.sync_interval_cycles[2] = 0;
+    wait_cycles(3000);
+    $display(
+        "one-step origin: %0d and %0d Syncs, %0d and %0d one-step requests, %0d frames, worst %0.3f units",
+        gm.syncs[0], gm.syncs[2], gm.onestep_requests[0], gm.onestep_requests[2],
+        gm.onestep_frames, gm.onestep_worst);
+    if (gm.onestep_requests[0] == 0 || gm.onestep_requests[2] == 0) fail("no one-step origination");
+    if (gm.onestep_frames == 0) fail("no originated one-step frame was checked");
+    if (gm.fups[0] == 0 || gm.fups[2] == 0)
+      fail("no originated Follow_Up of a fallback or two-step port");
   endtask
 
   task automatic test_fup_faults();
@@ -2186,6 +2526,9 @@ module tb_sync;
       "relay": test_relay();
       "onestep_rx": test_onestep_rx();
       "onestep_tx": test_onestep_tx();
+      "onestep_hold": test_onestep_hold();
+      "onestep_rollover": test_onestep_rollover();
+      "onestep_origin": test_onestep_origin();
       "fup_faults": test_fup_faults();
       "rollover": test_rollover();
       "timeout": test_timeout();
@@ -2223,6 +2566,8 @@ module tb_sync;
     $display(
         "checks %0d, Follow_Ups %0d, servo samples %0d, worst correction error %0.3f units of 2^-16 ns",
         checks, fups_seen, servo_seen, worst_error);
+    $display("one-step requests %0d for %0d ports, frames %0d, worst frame error %0.3f units",
+             onestep_seen, onestep_ports_seen, onestep_frames, onestep_frame_worst);
     errors += gm.errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

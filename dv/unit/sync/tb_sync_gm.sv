@@ -53,6 +53,9 @@ module tb_sync_gm
   int unsigned                     late_fups = 0;
   int unsigned                     open_unreported = 0;
   int unsigned                     open_reported = 0;
+  int unsigned                     onestep_requests    [ND];
+  int unsigned                     onestep_frames = 0;
+  real                             onestep_worst = 0.0;
 
   line_t                           lines               [ND]  [$];
   tick_t                           tick_expect         [ND]  [$];
@@ -68,6 +71,13 @@ module tb_sync_gm
   int                              epoch = 0;
   int                              ref_epoch           [int];
   longint unsigned                 ref_cycle           [int];
+  longint unsigned                 ref_tick            [int];
+  logic            [MAX_PORTS-1:0] onestep_mask_expect [int];
+  bit                              onestep_requested   [int];
+  int                              onestep_line        [int];
+  wc_ts80_t                        onestep_origin      [int];
+  int unsigned                     onestep_done = 0;
+  int unsigned                     frame_done = 0;
   longint unsigned                 cycle = 0;
   int unsigned                     sync_done = 0;
   int unsigned                     fup_done = 0;
@@ -169,6 +179,7 @@ module tb_sync_gm
     for (int d = 0; d < ND; d++) begin
       owned[d] = 1'b0;
       syncs[d] = 0;
+      onestep_requests[d] = 0;
       fups[d] = 0;
       ticks_ignored[d] = 0;
       last_ref_valid[d] = 1'b0;
@@ -248,28 +259,28 @@ module tb_sync_gm
       end
       begin
         tick_t tick;
+        logic [MAX_PORTS-1:0] one_step;
         tick = tick_expect[req.domain].pop_front();
-        if (req.port_mask !== tick.mask) begin
+        one_step = tick.mask & tb_sync.regs.one_step_enable;
+        if (req.port_mask !== (tick.mask & ~one_step)) begin
           fail($sformatf(
-               "domain %0d: Sync mask %h, expected %h", req.domain, req.port_mask, tick.mask));
+               "domain %0d: Sync mask %h, expected %h",
+               req.domain,
+               req.port_mask,
+               tick.mask & ~one_step
+               ));
         end
         if (when > tick.cycle + 100) begin
           fail($sformatf(
                "domain %0d: Sync request %0d cycles after its tick", req.domain, when - tick.cycle
                ));
         end
+        if (one_step != '0) onestep_mask_expect[ref_key(req.domain, req.ref_id)] = one_step;
+        ref_tick[ref_key(req.domain, req.ref_id)] = tick.cycle;
+
+        // The domain's anchor may be loaded for the Sync before its request is taken
+        take_ref(req.domain, req.ref_id, tick.cycle);
       end
-      if (last_ref_valid[req.domain] && req.ref_id !== last_ref[req.domain] + 16'd1) begin
-        fail(
-            $sformatf(
-            "domain %0d: originated ref %0d after %0d", req.domain, req.ref_id, last_ref[req.domain]
-            ));
-      end
-      last_ref[req.domain] = req.ref_id;
-      last_ref_valid[req.domain] = 1'b1;
-      origin_ref[ref_key(req.domain, req.ref_id)] = 1'b1;
-      ref_epoch[ref_key(req.domain, req.ref_id)] = epoch;
-      ref_cycle[ref_key(req.domain, req.ref_id)] = when;
     end
   end
 
@@ -324,6 +335,9 @@ module tb_sync_gm
       if (tb_sync.msg.sent[sent_key].followed != 0) begin
         fail($sformatf("second Follow_Up on port %0d domain %0d ref %0d", port, domain, req.ref_id
              ));
+      end
+      if (tb_sync.msg.sent[sent_key].one_step && !tb_sync.msg.sent[sent_key].fallback) begin
+        fail($sformatf("Follow_Up on port %0d domain %0d for a Sync sent one-step", port, domain));
       end
       tb_sync.msg.sent[sent_key].followed++;
       if (ref_epoch[ref_key(domain, req.ref_id)] != epoch)
@@ -426,6 +440,7 @@ module tb_sync_gm
       key = ref_key(domain, tb_sync.msg.sent[k].ref_id);
       if (!owned[domain] || !origin_ref.exists(key) || ref_epoch[key] != epoch) continue;
       if (tb_sync.msg.sent[k].dropped || !tb_sync.msg.sent[k].reported) continue;
+      if (tb_sync.msg.sent[k].one_step && !tb_sync.msg.sent[k].fallback) continue;
       if (cut_off.exists(key)) continue;
       if (tb_sync.msg.sent[k].followed != 1) begin
         fail($sformatf(
@@ -443,6 +458,180 @@ module tb_sync_gm
       if (cancel_expect[d].size() != 0)
         fail($sformatf("domain %0d: %0d withdrawals missing", d, cancel_expect[d].size()));
     end
+    foreach (onestep_mask_expect[k]) begin
+      if (!onestep_requested.exists(k) && ref_epoch[k] == epoch && !cut_off.exists(k)) begin
+        fail($sformatf("domain %0d: no one-step request for ref %0d", k / 65536, k % 65536));
+      end
+    end
   endfunction
+
+  // Originated one-step Sync requests: the origin written to domain word 0
+  // is the domain time at the reference count with whole nanoseconds, and
+  // prepared its fraction, on one line current between tick and request
+  function automatic void take_ref(input int domain, input logic [15:0] ref_id,
+                                   input longint unsigned when);
+    if (last_ref_valid[domain] && ref_id !== last_ref[domain] + 16'd1) begin
+      fail($sformatf("domain %0d: originated ref %0d after %0d", domain, ref_id, last_ref[domain]));
+    end
+    last_ref[domain] = ref_id;
+    last_ref_valid[domain] = 1'b1;
+    origin_ref[ref_key(domain, ref_id)] = 1'b1;
+    ref_epoch[ref_key(domain, ref_id)] = epoch;
+    ref_cycle[ref_key(domain, ref_id)] = when;
+  endfunction
+
+  always @(posedge clk) begin
+    while (onestep_done < tb_sync.msg.onestep_log.size()) begin
+      wc_tx_req_t req;
+      wc_tx_body_onestep_t body;
+      longint unsigned when;
+      logic [CTX_DATA_W-1:0] word0;
+      logic [CTX_DATA_W-1:0] word2;
+      wc_ts80_t origin;
+      units_t ref_time;
+      int margin;
+      int key;
+      bit matched;
+      longint unsigned tick_cycle;
+      line_t history[$];
+      req = tb_sync.msg.onestep_log[onestep_done].req;
+      when = tb_sync.msg.onestep_log[onestep_done].cycle;
+      body = wc_tx_body_onestep_t'(req.body);
+      margin = int'(signed'(20'(body.ref_count - tb_sync.msg.onestep_log[onestep_done].count)));
+      ref_time = tb_sync.msg.onestep_log[onestep_done].now_units + units_t'(margin) *
+          units_t'(tb_sync.INCREMENT);
+      onestep_done++;
+      if (!owned[req.domain]) continue;
+      key = ref_key(req.domain, req.ref_id);
+      onestep_requests[req.domain]++;
+      if (onestep_requested.exists(key))
+        fail($sformatf("second one-step request for ref %0d", req.ref_id));
+      onestep_requested[key] = 1'b1;
+      if (origin_ref.exists(key) && ref_epoch[key] == epoch) begin
+        if (!onestep_mask_expect.exists(key) || req.port_mask !== onestep_mask_expect[key]) begin
+          fail($sformatf(
+               "domain %0d: one-step mask %h for ref %0d", req.domain, req.port_mask, req.ref_id));
+        end
+        tick_cycle = ref_tick[key];
+      end else begin
+        tick_t tick;
+        if (tick_expect[req.domain].size() == 0) begin
+          fail($sformatf(
+               "domain %0d: one-step request ref %0d without a tick", req.domain, req.ref_id));
+          continue;
+        end
+        tick = tick_expect[req.domain].pop_front();
+        if (req.port_mask !== tick.mask || (tick.mask & ~tb_sync.regs.one_step_enable) != '0) begin
+          fail($sformatf(
+               "domain %0d: one-step mask %h, tick mask %h", req.domain, req.port_mask, tick.mask));
+        end
+        tick_cycle = tick.cycle;
+        syncs[req.domain]++;
+        take_ref(req.domain, req.ref_id, tick.cycle);
+        ref_tick[key] = tick.cycle;
+      end
+      if (when > tick_cycle + 800) begin
+        fail($sformatf(
+             "domain %0d: one-step request %0d cycles after its tick", req.domain, when - tick_cycle
+             ));
+      end
+
+      word0 = tb_sync.msg.mem[ctx_domain_addr(DOMAIN_W'(req.domain), 2'd0)];
+      word2 = tb_sync.msg.mem[ctx_domain_addr(DOMAIN_W'(req.domain), 2'd2)];
+      origin = word0[223:144];
+      onestep_origin[key] = origin;
+      if (word0[143:0] != '0 || word0[239:224] != req.ref_id) begin
+        fail($sformatf(
+             "domain %0d word 0 holds TLV %h and ref %0d at the one-step request",
+             req.domain,
+             word0[143:0],
+             word0[239:224]
+             ));
+      end
+      matched = 1'b0;
+      history = lines[req.domain];
+      foreach (history[i]) begin
+        if (!matched && history[i].first_cycle <= when &&
+            (history[i].last_cycle == 0 || history[i].last_cycle + 2 >= tick_cycle)) begin
+          wc_time_t candidate;
+          candidate = from_units(line_time(history[i], ref_time));
+          if (origin.sec == candidate.sec && origin.ns == 32'(candidate.ns) &&
+              body.prepared == 64'(candidate.frac) && word2[95:64] == history[i].rate) begin
+            real ratio;
+            real error;
+            matched = 1'b1;
+            onestep_line[key] = i;
+            ratio = 1.0 + real'(signed'(history[i].rate)) / TWO_41;
+            error = real'(body.step) - real'(tb_sync.INCREMENT) * ratio;
+            if (error > 2.0 || error < -2.0) begin
+              fail($sformatf(
+                   "origin one-step step %0d, expected %0.2f",
+                   body.step,
+                   real'(tb_sync.INCREMENT) * ratio
+                   ));
+            end
+            error = real'(body.lane_term) - 4.0 * real'(LANE_STEP_SCALED) * ratio;
+            if (error > 2.0 || error < -2.0) begin
+              fail($sformatf("origin one-step lane term %0d", body.lane_term));
+            end
+          end
+        end
+      end
+      if (!matched) begin
+        fail($sformatf(
+             "domain %0d ref %0d: one-step origin %0d.%09d + %0d units, rate %0d in word 2, on no line",
+             req.domain,
+             req.ref_id,
+             origin.sec,
+             origin.ns,
+             body.prepared,
+             signed'(word2[95:64])
+             ));
+      end
+    end
+  end
+
+  // Originated one-step frames: originTimestamp plus the correction the shim
+  // completes is the domain time at the egress instant, within 1 ns
+  always @(posedge clk) begin
+    while (frame_done < tb_sync.msg.onestep_sent.size()) begin
+      int key;
+      units_t total;
+      units_t expected;
+      real error;
+      key = ref_key(tb_sync.msg.onestep_sent[frame_done].domain,
+                    tb_sync.msg.onestep_sent[frame_done].ref_id);
+      frame_done++;
+      if (!owned[tb_sync.msg.onestep_sent[frame_done-1].domain]) continue;
+      if (!onestep_line.exists(key)) begin
+        fail("one-step frame of an origination without a matched request");
+        continue;
+      end
+      onestep_frames++;
+      total = to_units(
+        {onestep_origin[key].sec, onestep_origin[key].ns[29:0], 16'h0}
+      ) + tb_sync.shim_correction(
+        tb_sync.msg.onestep_sent[frame_done-1].body,
+        tb_sync.msg.onestep_sent[frame_done-1].count,
+        tb_sync.msg.onestep_sent[frame_done-1].lane,
+        tb_sync.regs.egress_latency[tb_sync.msg.onestep_sent[frame_done-1].port]
+      );
+      expected = line_time(
+        lines[tb_sync.msg.onestep_sent[frame_done-1].domain][onestep_line[key]],
+        tb_sync.msg.onestep_sent[frame_done-1].stamp
+      );
+      error = units_real(total - expected);
+      if (error < 0.0) error = -error;
+      if (error > onestep_worst) onestep_worst = error;
+      if (error > 65536.0) begin
+        fail($sformatf(
+             "domain %0d port %0d: originTimestamp plus correction off by %0.3f ns",
+             tb_sync.msg.onestep_sent[frame_done-1].domain,
+             tb_sync.msg.onestep_sent[frame_done-1].port,
+             error / 65536.0
+             ));
+      end
+    end
+  end
 
 endmodule

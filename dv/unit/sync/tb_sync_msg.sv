@@ -61,6 +61,7 @@ module tb_sync_msg
     logic [15:0] ref_id;
     longint unsigned due;
     logic one_step;
+    wc_tx_body_onestep_t body;
   } pending_sync_t;
 
   typedef struct {
@@ -70,8 +71,21 @@ module tb_sync_msg
     logic [COUNT_W-1:0] count;
   } tx_log_t;
 
+  // A one-step Sync that left one-step: its slot values and the stamp of its SFD
+  typedef struct {
+    int port;
+    int domain;
+    logic [15:0] ref_id;
+    wc_tx_body_onestep_t body;
+    logic [COUNT_W-1:0] count;
+    logic [LANE_W-1:0] lane;
+    units_t stamp;
+  } onestep_sent_t;
+
   // Knobs
   int unsigned                      tx_ready_percent = 80;
+  int unsigned                      onestep_ready_delay = 0;
+  int unsigned                      onestep_offered = 0;
   int unsigned                      ctx_ready_percent = 80;
   int unsigned                      rpt_ready_hold = 0;
   int unsigned                      drop_percent = 0;
@@ -105,6 +119,7 @@ module tb_sync_msg
   tx_log_t                          fup_log                     [  $];
   tx_log_t                          sync_log                    [  $];
   tx_log_t                          onestep_log                 [  $];
+  onestep_sent_t                    onestep_sent                [  $];
   int unsigned                      reason_count                [ 32];
   int unsigned                      tmr_set_count;
   wc_tmr_evt_t                      tmr_set_log                 [  $];
@@ -130,7 +145,17 @@ module tb_sync_msg
     ctx_hold_armed  <= 1'b1;
   endtask
 
-  assign ctx_hold  = ctx_hold_armed && ctx_valid && ctx.write && ctx.addr == ctx_hold_addr;
+  // A one-step request waits for its slot loads, here a set number of cycles
+  logic                tx_ready_random;
+  logic                onestep_offer;
+  wc_tx_body_onestep_t offered_body;
+
+  assign offered_body = wc_tx_body_onestep_t'(tx.body);
+  assign onestep_offer = tx_valid && !tx.cancel && tx.kind == TXK_SYNC && offered_body.one_step;
+  assign tx_ready = tx_ready_random &&
+      !(onestep_offer && onestep_ready_delay != 0 && onestep_offered < onestep_ready_delay);
+
+  assign ctx_hold = ctx_hold_armed && ctx_valid && ctx.write && ctx.addr == ctx_hold_addr;
   assign ctx_ready = ctx_ready_random && !ctx_hold && !ctx_stall;
 
   function automatic int key(input int port, input int domain, input logic [15:0] sequence_id);
@@ -167,7 +192,8 @@ module tb_sync_msg
       read_due.delete();
       fired.delete();
       for (int k = 0; k < 2; k++) for (int d = 0; d < ND; d++) timer_armed[k][d] = 1'b0;
-      tx_ready <= 1'b0;
+      tx_ready_random <= 1'b0;
+      onestep_offered <= 0;
       rpt_valid <= 1'b0;
       ctx_ready_random <= 1'b0;
       ctx_hold_armed <= 1'b0;
@@ -202,6 +228,7 @@ module tb_sync_msg
                 pending[p][tx.domain].valid = 1'b1;
                 pending[p][tx.domain].ref_id = tx.ref_id;
                 pending[p][tx.domain].one_step = body_view.one_step;
+                pending[p][tx.domain].body = body_view;
                 pending[p][tx.domain].due = cycle + 2 + $urandom_range(send_delay_max) +
                     send_hold[p];
               end
@@ -227,6 +254,17 @@ module tb_sync_msg
             record.followed = 0;
             record.one_step = pending[p][d].one_step;
             record.fallback = pending[p][d].one_step && $urandom_range(99) < fallback_percent;
+            if (pending[p][d].one_step && !record.fallback && !record.dropped) begin
+              onestep_sent_t frame;
+              frame.port   = p;
+              frame.domain = d;
+              frame.ref_id = pending[p][d].ref_id;
+              frame.body   = pending[p][d].body;
+              frame.count  = count;
+              frame.lane   = lane;
+              frame.stamp  = record.egress;
+              onestep_sent.push_back(frame);
+            end
             report.rpt = '0;
             report.rpt.port = PORT_W'(p);
             report.rpt.domain = DOMAIN_W'(d);
@@ -288,7 +326,9 @@ module tb_sync_msg
         end
       end
       ctx_ready_random <= $urandom_range(99) < ctx_ready_percent;
-      tx_ready <= $urandom_range(99) < tx_ready_percent;
+      if (onestep_offer && !tx_ready) onestep_offered <= onestep_offered + 1;
+      else onestep_offered <= 0;
+      tx_ready_random <= $urandom_range(99) < tx_ready_percent;
 
       // Receipt timers
       if (tmr_set_valid && tmr_set_ready) begin
