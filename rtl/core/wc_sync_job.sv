@@ -602,9 +602,12 @@ module wc_sync_job
       ctx_rsp.rdata[REC_GEN_LSB+:GEN_W] == gen);
   assert property (@(posedge clk) disable iff (!rst_n) alu_want && !alu_grant |=> $stable(alu_req));
   assert property (@(posedge clk) disable iff (!rst_n) ctx_want && !ctx_grant |=> $stable(ctx_req));
-  assert property (@(posedge clk) disable iff (!rst_n) tx_want && !tx_grant |=> tx_want && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) tx_want && !tx_grant && !one_step |=>
+      tx_want && $stable(
       {tx_correction, tx_sequence_id}
   ));
+  assert property (@(posedge clk) disable iff (!rst_n) tx_want && !tx_grant && one_step &&
+      (live || tx_shown) |=> tx_want);
   assert property (@(posedge clk) disable iff (!rst_n) tx_grant |-> tx_want);
   assert property (@(posedge clk) disable iff (!rst_n) servo_valid |-> got == 5'b11111);
   assert property (@(posedge clk) disable iff (!rst_n) busy && one_step |-> kind == JOB_PORT);

@@ -1402,6 +1402,48 @@ module tb_sync;
     foreach (cases[name]) $display("hold case %s: %0d", name, cases[name]);
     if (cases.size() != 5) fail("a hold case was not reached");
 
+    // A grandmaster change while the request waits behind a Sync request of
+    // another domain: the withdrawal goes first, so the request must be dropped
+    begin
+      int slave1;
+      logic [15:0] waiting_sequence;
+      bit waiting;
+      slave1 = (slave + 1) % NP;
+      set_roles(1, slave1, 3);
+      port_up = '1;
+      set_roles(0, slave, 9);
+      regs.one_step_enable = '1;
+      wait_cycles(20);
+      waiting_sequence = next_sequence[0]++;
+      send_onestep(0, slave, waiting_sequence, 0, 400);
+      while (!dut.control.prepare_start) @(posedge clk);
+      msg.tx_ready_percent = 0;
+      sequence_id = next_sequence[1]++;
+      send_sync(1, slave1, sequence_id);
+      waiting = 1'b0;
+      for (int c = 0; c < 300 && !waiting; c++) begin
+        @(posedge clk);
+        for (int j = 0; j < 3; j++) begin
+          if (dut.jobs.job_tx_want[j] && dut.jobs.job_tx_one_step[j] && !dut.jobs.job_tx_shown[j])
+            waiting = 1'b1;
+        end
+      end
+      if (!waiting) fail("the one-step request never waited behind another request");
+      gm_change[0] = 1'b1;
+      @(posedge clk);
+      gm_change[0] = 1'b0;
+      sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+      info[info_key(0, waiting_sequence)].relay = EXPECT_NONE;
+      wait_cycles(30);
+      msg.tx_ready_percent = 80;
+      wait_cycles(400);
+      if (onestep_requested.exists(info_key(0, waiting_sequence))) begin
+        fail("one-step request sent after the withdrawal of its Sync");
+      end
+      send_fup(1, slave1, sequence_id);
+      pause_round();
+    end
+
     // Every port sends one-step again
     port_up = '1;
     set_roles(0, slave, 9);
