@@ -132,10 +132,7 @@ module wc_sync_domains
       sync_timeout <= '0;
 
 
-      // Per-record updates from reports and jobs
-      if (report_taken) begin
-        pd_state[rpt_port][rpt_domain] <= report_ends ? PD_IDLE : PD_BUSY;
-      end
+      // Per-record updates from jobs and reports
       if (record_start && !prepare_start) pd_state[record_port][context_domain] <= PD_BUSY;
       for (int j = 0; j < JOBS; j++) begin
         if (job_record_busy[j] && !job_stale[j]) begin
@@ -159,6 +156,12 @@ module wc_sync_domains
         if (job_fup_done[j] && !job_stale[j] && sync_state[job_domain[j]] == SS_PAIRED) begin
           relay_ok[job_domain[j]] <= 1'b1;
         end
+      end
+
+      // A report takes a sent record, which no job update above touches. It
+      // comes after them because the report path from wc_msg is the long one.
+      if (report_taken) begin
+        pd_state[rpt_port][rpt_domain] <= report_ends ? PD_IDLE : PD_BUSY;
       end
 
       // A port that stops being an eligible master drops only its own record
@@ -239,7 +242,8 @@ module wc_sync_domains
   end
 
   // Assertions
-  assert property (@(posedge clk) disable iff (!rst_n) report_taken |-> 32'(rpt_port) < NP);
+  assert property (@(posedge clk) disable iff (!rst_n) report_taken |-> 32'(rpt_port) < NP &&
+      pd_state[rpt_port][rpt_domain] == PD_SENT);
   assert property (@(posedge clk) disable iff (!rst_n) record_start && !prepare_start |->
       32'(record_port) < NP);
   for (genvar j = 0; j < JOBS; j++) begin : g_job_sva

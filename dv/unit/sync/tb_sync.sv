@@ -1177,6 +1177,7 @@ module tb_sync;
     int unsigned seen;
     longint unsigned start;
     longint unsigned prepared;
+    longint unsigned terms;
     set_roles(0, slave, 9);
     regs.one_step_enable = '1;
     msg.tx_ready_percent = 100;
@@ -1187,6 +1188,7 @@ module tb_sync;
     wait_cycles(20);
     seen = onestep_seen;
     prepared = 0;
+    terms = 0;
     send_onestep(0, slave, next_sequence[0]++, 0, 200);
     @(posedge clk);
     while (!rx_valid) @(posedge clk);
@@ -1195,6 +1197,7 @@ module tb_sync;
         tx
     )) && cycle < start + 5000) begin
       if (dut.control.prepare_start) prepared = cycle;
+      if (dut.jobs.terms_done) terms = cycle;
       @(posedge clk);
     end
     if (cycle >= start + 5000) begin
@@ -1203,12 +1206,12 @@ module tb_sync;
       if ($countones(tx.port_mask) != 9) begin
         fail($sformatf("one-step request for %0d ports, expected 9", $countones(tx.port_mask)));
       end
-      if (prepared == 0) fail("no prepare start seen before the request");
+      if (prepared == 0 || terms == 0) fail("no prepare start or terms seen before the request");
       onestep_offer_cycles.push_back(cycle - start);
       onestep_prepare_cycles.push_back(cycle - prepared);
       $display(
-          "one-step timing: request for 9 ports %0d cycles after the offer, %0d after the prepare started",
-          cycle - start, cycle - prepared);
+          "one-step timing: request for 9 ports %0d cycles after the offer, %0d after the prepare started, %0d after the Follow_Up terms",
+          cycle - start, cycle - prepared, cycle - terms);
     end
     wait_cycles(20);
     if (onestep_seen != seen + 1) fail("the one-step Sync gave more than one request");
@@ -1312,6 +1315,16 @@ module tb_sync;
     end
   endtask
 
+  // A grandmaster change abandons the relay. Its one-step ports get no
+  // Follow_Up, while a Follow_Up of a two-step port that already waits for the
+  // transmit channel may still leave.
+  function automatic void abandon_onestep(input int domain, input logic [15:0] sequence_id);
+    info[info_key(domain, sequence_id)].relay = EXPECT_ANY;
+    for (int p = 0; p < NP; p++) begin
+      if (regs.one_step_enable[p]) forbid_port[port_key(domain, sequence_id, p)] = 1'b1;
+    end
+  endfunction
+
   task automatic test_onestep_hold();
     int slave;
     int victim;
@@ -1336,13 +1349,14 @@ module tb_sync;
       if (round % 5 == 4) begin
         // Grandmaster change while the prepare runs: no request may follow
         while (!dut.control.prepare_start) @(posedge clk);
-        wait_cycles(1 + $urandom_range(20));
+        while (servo_expect[0].size() != 0) @(posedge clk);
+        wait_cycles(1 + $urandom_range(8));
         if (tx_valid && onestep_request(tx)) fail("prepare ended sooner than expected");
         gm_change[0] = 1'b1;
         @(posedge clk);
         gm_change[0] = 1'b0;
         sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
-        info[info_key(0, sequence_id)].relay = EXPECT_NONE;
+        abandon_onestep(0, sequence_id);
         wait_cycles(400);
         if (onestep_requested.exists(info_key(0, sequence_id))) begin
           fail("one-step request after a grandmaster change during its prepare");
@@ -1381,7 +1395,7 @@ module tb_sync;
           @(posedge clk);
           gm_change[0] = 1'b0;
           sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
-          info[info_key(0, sequence_id)].relay = EXPECT_NONE;
+          abandon_onestep(0, sequence_id);
           cases["gm change while offered"]++;
         end
         default: cases["slow transmit channel"]++;
@@ -1433,7 +1447,7 @@ module tb_sync;
       @(posedge clk);
       gm_change[0] = 1'b0;
       sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
-      info[info_key(0, waiting_sequence)].relay = EXPECT_NONE;
+      abandon_onestep(0, waiting_sequence);
       wait_cycles(30);
       msg.tx_ready_percent = 80;
       wait_cycles(400);
