@@ -14,8 +14,9 @@ in ``wc_sync_domains``) takes one received message, timer event or domain
 event per cycle and keeps the pairing state of every domain in flops. Both
 sit in ``wc_sync_control`` with the timer, transmit and counter queues that
 the sequencer fills. Job slots (three of them) each run one chain of ALU
-operations: the ingress conversion of a Sync, one port's Follow_Up, or the
-per-domain terms of a paired Follow_Up. They sit in ``wc_sync_jobs`` with the
+operations: the ingress conversion of a Sync, one port's Follow_Up, the
+per-domain terms of a paired Follow_Up, or the one-step prepare of a domain's
+Sync. They sit in ``wc_sync_jobs`` with the
 transmit channel, and ``wc_sync_arbiter`` shares the ALU channels, the
 peer-delay lookup and the context port among them. The wide per-domain values live in the context RAM of
 ``wc_msg``, and one *loaded context* register holds them for the domain whose
@@ -46,13 +47,14 @@ request and response structs are type parameters (``alu_req_t``,
    * - ``tmr_set_*``
      - Starts and stops of those two timers, one event per transfer.
    * - ``tx_*``
-     - Sync requests, Sync withdrawals (``cancel`` = 1) and Follow_Up requests.
+     - Two-step and one-step Sync requests, Sync withdrawals (``cancel`` = 1) and
+       Follow_Up requests. A request is held unchanged until ``tx_ready``.
    * - ``rpt_*``
      - Egress reports of relayed Syncs. Reports of other kinds are taken and ignored.
    * - ``alu_*``
      - The Sync relay channel of ``wc_alu``. The tag is ``{operation[3:0], job[3:0]}``.
    * - ``os_alu_*``
-     - The one-step channel of ``wc_alu``, used by one-step prepares only, with the same tag.
+     - The one-step channel of ``wc_alu``, used by the one-step prepare only, with the same tag.
    * - ``count``
      - Cycle count of ``wc_lclk``, read when a prepare starts.
    * - ``lookup_*``
@@ -232,69 +234,151 @@ four. A Follow_Up 17 offered meanwhile is discarded as a duplicate, and Sync
 One-step transmit
 -----------------
 
-A master port ``m`` relays one-step when ``regs.one_step_enable[m]`` is set and
-everything the correction needs is present when the frame is committed, which
-is the case for the relay of a one-step Sync. The relay of a two-step Sync is
-sent two-step on every port. Originated Syncs are sent two-step (see
-Origination as grandmaster).
+A master port ``m`` sends one-step when ``regs.one_step_enable[m]`` is set and
+everything the correction needs is present when the frame is committed. That
+is the case for the relay of a one-step Sync and for every Sync originated as
+grandmaster (see One-step origination). The relay of a two-step Sync is sent
+two-step on every port.
+
+Of the correction of a one-step frame, only the egress latency and the
+sequenceId belong to the port. The shim adds the latency as it takes its slot,
+and ``wc_msg`` supplies each port's own sequenceId. Everything else is shared,
+so we run one prepare per one-step Sync and domain, whatever the number of
+one-step ports, and make one request for all of them.
 
 At the first look of a one-step Sync, the Sync request queued for the domain
-leaves out the eligible ports with ``one_step_enable`` set. Their relay records
-are set *busy* with no job on them, which means that they wait for their
+leaves out the eligible ports with ``one_step_enable`` set. Their relay
+records are set *busy* with no job on them, which means that they wait for the
 prepare. Once the Follow_Up terms of the domain are in the loaded context, the
-sequencer starts one prepare job per waiting port, in the cycles where it
-could start a record job, lowest port first. A prepare holds the loaded context
-from its start. It runs on the one-step channel of ``wc_alu``
-(``ALU_CLIENT_ONESTEP``), reads the cycle count ``c0`` when it starts, and
-computes, with the names of the Follow_Up computation, ``T(k)`` the LocalClock
-time of count ``k`` and ``L(m)`` the egress latency of port ``m``::
+sequencer starts the prepare in a cycle where it could start a record job,
+ahead of the domain's stamped records. It takes a job slot, runs on the one-step channel of
+``wc_alu`` (``ALU_CLIENT_ONESTEP``), reads the cycle count ``c0`` when it
+starts, and holds the loaded context until it ends. With the names of the
+Follow_Up computation and ``T(k)`` the LocalClock time of count ``k``, it
+computes::
 
    ref  = c0 + 64
-   R    = TDIFF(CONV(c0, lane 0, b = L(m) + 64 x increment), i)      = T(ref) + L(m) - i
+   R    = TDIFF(CONV(c0, lane 0, b = 64 x increment), i)      = T(ref) - i
    P    = base + R + MUL(R, r)
-   step = MUL(increment, 2^30 + (r >>> 11), 30)                     = increment x (1 + r / 2^41)
-   lane = MUL(4 x LANE_STEP_SCALED, 2^30 + (r >>> 11), 30)          = 3.2 ns x (1 + r / 2^41)
+   step = MUL(increment, 2^30 + (r >>> 11), 30)               = increment x (1 + r / 2^41)
+   lane = MUL(4 x LANE_STEP_SCALED, 2^30 + (r >>> 11), 30)    = 3.2 ns x (1 + r / 2^41)
 
-``64 x increment`` is a shift of the increment register, not a product. ``P``
-is the correction of a frame whose SFD is stamped at count ``ref`` in lane 0,
-the relay equation with ``e(m) = T(ref) + L(m)``. A frame stamped at count
-``c`` in lane ``l`` must carry ``P + (c - ref) x step``, plus ``lane`` when
-``l`` is 4. ``step`` and ``lane`` drop the low eleven bits of ``r``, which
-changes them by under 2^-29 of their value. Every value is final before the
-request is made, so a frame never carries a partly updated correction. The
-chain takes seven ALU operations in five dependent steps, 35 to 40 cycles
-with the ALU free, which leaves about 25 counts of ``ref``'s lead for the
-request and the slot load.
+``64 x increment`` is a shift of the increment register, not a product. The
+chain takes seven ALU operations in five dependent steps.
 
-The prepare then requests the Sync for port ``m`` alone: ``TXK_SYNC``,
-``port_mask`` = port ``m``, ``ref_id`` = the upstream sequenceId, and the body
-``wc_tx_body_onestep_t`` with ``one_step`` set and ``prepared`` = ``P``,
-``step``, ``lane_term`` = ``lane`` and ``ref_count`` = ``ref``. When the
-request is taken the record becomes *sent*. A new Sync of the domain is not
-taken while such a request is offered, so the words that the frame is built
-from (origin and TLV in domain word 0, ``r`` in domain word 2) are still those
-of its relay when the request is taken. ``wc_msg`` checks them again when it
-builds the frame.
+``P`` is the correction of a frame whose SFD is stamped at count ``ref`` in
+lane 0, without egress latency, which is the relay equation with ``e(m) =
+T(ref)``. A frame of port ``m`` stamped at count ``c`` in lane ``l`` carries
 
-A report of a port that relays one-step, with ``fallback`` set, means that the
-frame left with twoStepFlag set. It is treated as the report of a two-step
+::
+
+   P + L(m) + (c - ref) x step      (+ lane when l is 4)
+
+where ``L(m)`` is the port's egress latency register. The shim adds ``L(m)`` at
+the load and the rest at SFD. ``L(m)`` is not scaled by the rate ratio, which
+leaves an error of ``L(m) x r / 2^41`` (20 ps for 100 ns at 200 ppm). ``step``
+and ``lane`` drop the low eleven bits of ``r``, which changes them by under
+2^-29 of their value. Every value is final before the request is made, so a
+frame never carries a partly updated correction.
+
+The prepare then offers one request:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``kind``, ``cancel``
+     - ``TXK_SYNC``, 0
+   * - ``port_mask``
+     - every port of the domain whose record still waits for the prepare, taken
+       when the request is raised
+   * - ``ref_id``
+     - the upstream sequenceId (the ref_id of the origination as grandmaster)
+   * - ``body``
+     - ``wc_tx_body_onestep_t`` with ``one_step`` = 1, ``prepared`` = ``P``,
+       ``step``, ``ref_count`` = ``ref`` and ``lane_term`` = ``lane``
+
+The request is held unchanged until ``tx_ready``, however long ``wc_msg``
+takes to load the slots, and it is the one source register of those loads. The
+body sits in the prepare's result register and the mask in its sequenceId
+register, which a prepare does not need by then, so no state is kept per port.
+When the request is taken, every port of the mask whose record still waits
+becomes *sent*. Two-step master ports of the same Sync have their own
+two-step request, queued at the first look as before.
+
+For example, domain 0 relays a one-step Sync to master ports 0 to 8, of which
+only port 3 has ``one_step_enable`` clear. The first look queues a two-step
+request for port 3, and ports 0 to 2 and 4 to 8 wait. After the pairing the
+prepare starts, and about 40 cycles later it offers one request with
+``port_mask`` = 0x1F7. If port 5 goes down while that request waits for
+``tx_ready``, the request stays as it is, port 5's record is cleared at once,
+and when the request is taken the other seven records become *sent*.
+
+A prepare ends without a request in these cases, and the records still
+waiting for it become idle, so those ports get neither a one-step Sync nor a
+Follow_Up:
+
+- its domain is cleared (new Sync, timeout, slave-port or grandmaster change,
+  ``gm_self`` falling) before the request is shown on ``tx``. This includes a
+  request that waits behind a queued Sync request or withdrawal, so no slot is
+  loaded after the withdrawal of its Sync;
+- no port waits any more when the request would be raised;
+- the TDIFF or, as grandmaster, the TSUM overflows.
+
+A clearing after the request was shown does not change it. It is taken first,
+the withdrawal queued by the clearing follows, and ``wc_msg`` clears the
+slots it loaded. The records are not set *sent*, so later reports of that
+Sync are ignored.
+
+A new Sync of the domain is not taken while its one-step request is offered,
+so the words that the frame is built from (origin and TLV in domain word 0,
+``r`` in domain word 2) are still those of its relay when the request is
+taken. ``wc_msg`` checks them again when it builds the frame.
+
+A report with ``fallback`` set for a port that was requested one-step means
+that the frame left with twoStepFlag set, because the shim fell back or
+``wc_msg`` sent it two-step at once. It is treated as the report of a two-step
 relay, so the port gets its Follow_Up with ``correction_m`` from the egress
 timestamp. A report without ``fallback`` ends the relay of that port with no
-Follow_Up. A ``dropped`` report ends it as for two-step. The port counts as
-relaying one-step while the domain's held Sync is one-step and
-``one_step_enable`` of the port is set, so the register of a port must not
-change while the port is a master port.
+Follow_Up. A ``dropped`` report ends it as for two-step. A port counts as
+requested one-step while its ``one_step_enable`` is set and its domain holds a
+one-step Sync or has no slave port (see Limits).
 
-A prepare whose relay is cleared before it is requested ends without a
-request, as a port job does, and so does one whose TDIFF overflows.
+The reference count lies 64 counts (142 ns) after the prepare starts. With the
+ALU free the chain ends about 40 counts later, so the request heads
+``sync_tx`` about 24 counts before ``ref``. That leaves room for the minimum
+lead that ``wc_msg`` checks there and for its sequenceId reads, and a slot that
+answers after ``ref`` is caught up by the shim. A longer lead would let a frame
+on an idle 10 Gb/s port reach its SFD before ``ref``, where the shim cannot
+apply a negative advance and falls back. A port whose lead has run out when
+the request heads ``sync_tx`` is sent two-step at once and gets its
+Follow_Up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured with nine one-step master ports, ALU, context port and transmit channel free
+     - Cycles (at 450 MHz)
+     - Run
+   * - offer of the one-step Sync to its request
+     - 89 to 95 (0.20 to 0.21 µs)
+     - ``sync_onestep_tx``, seeds 1 to 3
+   * - start of the prepare to the request
+     - 38 to 40 (84 to 89 ns)
+     - ``sync_onestep_tx``, seeds 1 to 3
+   * - Follow_Up terms ready to the request
+     - 39 to 41
+     - ``sync_onestep_tx``, seeds 1 to 3
 
 Origination as grandmaster
 --------------------------
 
 A domain whose ``gm_self`` is high has no slave port, so nothing is relayed in
-it, and the unit sends the domain's own Syncs instead. Every Sync is sent
-two-step and gets a Follow_Up per master port whose preciseOriginTimestamp is
-the domain time at the Sync's egress. The relay machinery is reused: the
+it, and the unit sends the domain's own Syncs instead. A two-step master port
+gets each Sync two-step with a Follow_Up whose preciseOriginTimestamp is the
+domain time at the Sync's egress. A one-step master port gets it one-step, as
+described under One-step origination. The relay machinery is reused: the
 relay records, the port jobs and the loaded context work as for a relayed
 Sync, and only the Follow_Up chain differs.
 
@@ -312,7 +396,8 @@ room and no Follow_Up of the domain is being offered. In that step it
 - counts the domain's held sequenceId up by one and uses it as the ``ref_id``
   of the origination,
 - queues one Sync request with ``port_mask`` set for every eligible master
-  port and marks those records *sent*,
+  port with ``one_step_enable`` clear and marks those records *sent*, and sets
+  the records of the eligible one-step ports *busy* to wait for the prepare,
 - starts a job that writes domain word 0 with the Follow_Up information TLV
   of a grandmaster and the ``ref_id`` in bits 239:224.
 
@@ -376,6 +461,53 @@ master role, which clears their records.
 The sequenceIds of the Syncs are those that ``wc_msg`` gives each port and
 domain, so they continue across relay and origination.
 
+One-step origination
+--------------------
+
+As grandmaster, the one-step ports of the domain are left out of the
+origination's Sync request and wait for a prepare, as in a relay. The loader
+takes the domain's anchor (``Al``, ``Ar``, ``Ad``) as described under
+Origination as grandmaster, and the prepare computes, with the same ``ref``
+and ``c0``::
+
+   u    = TDIFF(CONV(c0, lane 0, b = 64 x increment), Al)
+   z    = u + MUL(u, Ar)
+   D    = TSUM(Ad, z)                               domain time at T(ref)
+   step = MUL(increment, 2^30 + (Ar >>> 11), 30)
+   lane = MUL(4 x LANE_STEP_SCALED, 2^30 + (Ar >>> 11), 30)
+
+Once the origination's own write of domain word 0 has been taken, it writes
+the two words that ``wc_msg`` builds the frame from, each as a whole word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Contents
+   * - ``ctx_domain_addr(d, 0)``
+     - [143:0]
+     - zero (the Follow_Up information TLV fields of a grandmaster)
+   * -
+     - [223:144]
+     - originTimestamp, the seconds (223:176) and whole nanoseconds (175:144) of ``D``
+   * -
+     - [239:224]
+     - the ref_id of the origination
+   * - ``ctx_domain_addr(d, 2)``
+     - [95:64]
+     - ``Ar``, the cumulativeScaledRateOffset of the frame's TLV
+   * -
+     - [63:0]
+     - zero
+
+The request then carries ``prepared`` = the fraction of ``D`` (0 to 65535, in
+ns x 2^16) and the step and lane term of the domain clock's rate. A frame
+stamped at count ``c`` thus carries an originTimestamp and a correctionField
+whose sum is ``D(T(ref)) + L(m) + (c - ref) x step``, the domain time at its
+SFD plus the egress latency, to within the latency times ``Ar / 2^41``. A
+report with ``fallback`` set gets the originated Follow_Up of a two-step port.
+
 Context words
 -------------
 
@@ -422,10 +554,10 @@ All writes are whole 256-bit words. Unlisted bits are written as zero.
      - egress time, sequenceId of the Sync sent on p, record generation
      - by a port job before the domain's terms are ready
 
-Word 3 of the domain is not used. The one-step transmit will keep the origin
-and ``r`` of its frames there. Each word is written by one step of one
-domain's processing, which is ordered by the sequencer and the loader, so no
-word is ever read and written back.
+Word 3 of the domain is not used. As grandmaster, the one-step prepare also
+writes words 0 and 2 as listed under One-step origination. Each word is
+written by one step of one domain's processing, which is ordered by the
+sequencer and the loader, so no word is ever read and written back.
 
 Pairing
 -------
@@ -649,10 +781,29 @@ All events are ``CNT_DISCARD``.
 Limits
 ------
 
-- ``wc_msg`` does not yet take one-step requests (see the transmit
-  specification), so ``regs.one_step_enable`` must stay clear in the full
-  design until it does. One-step origination is not built either: an
-  originated Sync is always two-step.
+- ``regs.one_step_enable`` of a master port must not change while a Sync of
+  its domain is in flight. The unit tells the report of a one-step Sync from
+  that of a two-step Sync by this register, because the report says only
+  whether the frame fell back.
+- The egress latency is added to the prepared correction without the rate
+  ratio, which leaves ``L(m) x r / 2^41``. With latencies up to 600 ns and rate
+  offsets up to about 1,100 ppm, the worst error of a completed one-step
+  correction in the unit tests was 0.57 ns (``make test``,
+  ``sync_onestep_rollover``).
+- Of the 89 to 95 cycles from the offer of a one-step Sync to its request
+  (see One-step transmit, ``make test``), the prepare takes 38 to 40. The rest
+  is the first look with the ingress conversion, the pairing and the
+  Follow_Up terms, which the prepare needs and which the relay latency budget
+  does not list apart. The relay latency from the last FCS byte in to the last
+  master port's ``tlast`` is not measured in the unit test.
+- The one-step lead of 64 counts assumes that the prepare is not held up on
+  the ALU. With the one-step channel made ready 30 % of the time, the unit test
+  saw requests made up to 15 counts after ``ref``. Those ports are sent
+  two-step at once by ``wc_msg`` and get their Follow_Ups.
+- A Follow_Up of a two-step port whose job already waits for the transmit
+  channel when its domain is cleared still leaves after the withdrawal. It
+  matches a Sync that was sent, so the Follow_Up guard of ``wc_msg`` accepts
+  it.
 - A grandmaster domain sends at the sync interval of its lowest eligible
   master port. A master port whose own log sync interval differs still gets
   every Sync of the domain, at that pace.
@@ -660,19 +811,6 @@ Limits
   relayed Follow_Ups of the old grandmaster that ``wc_msg`` has taken but not
   yet built. Those exist only for the few microseconds after ``gm_self``
   rises.
-- The one-step lead of 64 counts (142 ns) assumes that the request is taken
-  and the slot loaded within about 25 counts of the end of the chain. The unit
-  test, with a slow transmit channel and a slow ALU in some rounds, saw
-  requests made up to 53 counts after ``ref``.
-- With nine one-step master ports and the ALU, the context port and the
-  transmit channel free, the unit test measured the first one-step request 88
-  to 100 cycles and the last 177 to 213 cycles (0.39 to 0.47 µs) after the
-  offer of the one-step Sync, on seeds 1 to 7. Three job slots run the nine
-  prepares. This alone is above the core's 0.3 µs share of the relay latency
-  budget, before any slot load or frame is counted. With
-  nine one-step ports loaded one at a time through their handshakes this does
-  not hold for the later ports. The rule for a late slot is given in the
-  transmit specification.
 - The lookup's ``valid`` bit is not checked, because a port without a
   measurement is not asCapable and so is never a slave port.
 - The relay assumes ``|c|``, ``|n|`` below 2^31. Outside ±976 ppm the
@@ -706,6 +844,25 @@ checks that ``rx_ready`` is high only with ``rx_valid`` and that a context
 request stays unchanged until ``ctx_ready``. The model of dispatch can withdraw
 an offer after four cycles and then drives random data on ``rx``, and the
 context model can hold one chosen write without ready for a number of cycles.
+
+For one-step transmit the ``wc_msg`` model logs each one-step request and,
+for each port it sends one-step, the count and lane of the stamp. The
+testbench checks that each one-step Sync gives exactly one request, whose mask
+is every eligible one-step master port of the Sync (a port taken down or out
+of the master role during the relay may be left out), ``prepared`` against the
+relay equation at ``T(ref)`` within 1 ns, and ``step`` and ``lane_term``
+within 2 units. It completes the correction of every one-step frame as the
+shim does (``prepared``, the port's egress latency, the count advance times
+``step`` and the lane term) and checks it against the relay equation at the
+egress time within 1 ns. For originations the grandmaster model checks the
+origin in domain word 0, ``prepared`` and the rate in domain word 2 exactly
+against the domain clock at ``T(ref)`` on one anchor line, and the origin plus
+the completed correction against the domain time at the egress within 1 ns.
+Every transmit request must stay unchanged until ``tx_ready``, and a report
+without ``fallback`` of a port sent one-step must give no Follow_Up. The
+``wc_msg`` model can hold ``tx_ready`` low for a set number of cycles on every
+one-step request.
+
 The two directed tests below stall the context port by hand, give it one
 grant at a time and keep read responses back, so that the jobs meet in the
 slots and cycles named. Each test fails if its case was not reached.
@@ -747,11 +904,25 @@ slots and cycles named. Each test fails if its case was not reached.
        port, reset while a one-step Sync waits for its ingress time and one offered
        in the first cycle after reset
    * - ``sync_onestep_tx``
-     - one-step relays with a random set of one-step ports, prepared values,
-       step and lane term against the relay equation at the reference count,
-       reports with and without fallback, dropped reports, two-step relays on
-       one-step ports, link down on a one-step port, a slow transmit channel and
-       a reset in mid-operation
+     - one-step relays with a random set of one-step ports, one request per
+       Sync with its mask and values, reports with and without fallback,
+       dropped reports, two-step relays on one-step ports, link down on a
+       one-step port, a slow ALU and transmit channel, a reset in mid-operation,
+       and the time from the offer to the request with nine one-step ports
+   * - ``sync_onestep_hold``
+     - one-step requests held 20 to 200 cycles by ``tx_ready``, with a port of the
+       request taken down or out of the master role, or a grandmaster change,
+       while it is offered, a grandmaster change during the prepare, and one
+       while the request waits behind another domain's Sync request, then
+       relays with every port one-step again
+   * - ``sync_onestep_rollover``
+     - one-step relays whose reference count and egress stamp lie in different
+       seconds, negative and positive corrections, rate offsets up to 900 ppm
+   * - ``sync_onestep_origin``
+     - two grandmaster domains with one-step ports beside a relaying domain
+       with one-step relays, one-step ports changed with the ticks stopped,
+       fallback and dropped reports, anchors moved with rate changes, slow ALU
+       and transmit channel
    * - ``sync_reload_clear``
      - a reload of domain 0 whose last word returns in the cycle where the next
        Sync of domain 0 is taken, with its reports ahead of its Follow_Up
@@ -773,8 +944,12 @@ slots and cycles named. Each test fails if its case was not reached.
        domain may be read
 
 Every test starts from random flop contents (two-state random start of
-``wc_sync``). All tests pass on their listed seeds. Before one-step was added
-the two-step tests also passed on twelve more seeds each, and the worst
-correction error seen was 0.026 ns, in the rollover test with 50 µs link
-delays. The one-step tests were also run on seeds 4 to 7. The worst error of a
-prepared one-step correction seen was 2.4 units of 2^-16 ns.
+``wc_sync``). All tests pass on their listed seeds (``make test``). Before
+one-step was added the two-step tests also passed on twelve more seeds each,
+and the worst correction error seen was 0.026 ns, in the rollover test with
+50 µs link delays. The five one-step tests were also run on seeds 4 to 7.
+The test of a request waiting behind another request was checked against a
+copy of the RTL with the drop of such a request removed, which it failed, as
+were copies with the egress latency put back into ``prepared``, one port left
+out of the mask, and the grandmaster's fraction, rate word and report routing
+broken.
