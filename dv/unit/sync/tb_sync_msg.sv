@@ -85,7 +85,6 @@ module tb_sync_msg
   // Knobs
   int unsigned                      tx_ready_percent = 80;
   int unsigned                      onestep_ready_delay = 0;
-  int unsigned                      onestep_offered = 0;
   int unsigned                      ctx_ready_percent = 80;
   int unsigned                      rpt_ready_hold = 0;
   int unsigned                      drop_percent = 0;
@@ -148,6 +147,7 @@ module tb_sync_msg
   // A one-step request waits for its slot loads, here a set number of cycles
   logic                tx_ready_random;
   logic                onestep_offer;
+  int unsigned         onestep_offered;
   wc_tx_body_onestep_t offered_body;
 
   assign offered_body = wc_tx_body_onestep_t'(tx.body);
