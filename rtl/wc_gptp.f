@@ -37,6 +37,7 @@ rtl/core/wc_msg_ctx.sv
 rtl/core/wc_msg_events.sv
 rtl/core/wc_msg_pending.sv
 rtl/core/wc_msg_records.sv
+rtl/core/wc_msg_slots.sv
 rtl/core/wc_msg_stream.sv
 rtl/core/wc_msg_timers.sv
 rtl/core/wc_pdelay_ports.sv

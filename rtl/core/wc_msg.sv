@@ -18,6 +18,7 @@ module wc_msg
     parameter type pdcfg_req_t = wc_pdcfg_req_t,
     parameter type pdcfg_rsp_t = wc_pdcfg_rsp_t,
     parameter type cnt_evt_t = wc_cnt_evt_t,
+    parameter type slot_t = wc_onestep_slot_t,
     localparam int unsigned NP = CFG.num_ports,
     localparam int unsigned ND = CFG.num_domains
 ) (
@@ -104,7 +105,15 @@ module wc_msg
     output logic                   cnt_valid,
     output cnt_evt_t               cnt,
     input  logic                   cnt_ready,
-    output logic     [NUM_IRQ-1:0] irq_set
+    output logic     [NUM_IRQ-1:0] irq_set,
+
+    // One-step slots of the transmit shims, and the cycle count of wc_lclk
+    input  logic [COUNT_W-1:0] count,
+    output logic               slot_valid[NP],
+    output slot_t              slot      [NP],
+    input  logic               slot_ready[NP],
+    input  logic               slot_busy [NP],
+    output logic               slot_clear[NP]
 );
 
   localparam int unsigned NUM_EVT_SRC = 2 * NP + 5;
@@ -421,6 +430,84 @@ module wc_msg
   );
 
   assign bmca_rpt_valid = 1'b0;
+
+  // One-step slots
+  logic  [NP-1:0] slot_valid_vec;
+  slot_t [NP-1:0] slot_vec;
+  logic  [NP-1:0] slot_ready_vec;
+  logic  [NP-1:0] slot_busy_vec;
+  logic  [NP-1:0] slot_clear_vec;
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      slot_valid[p] = slot_valid_vec[p];
+      slot[p] = slot_vec[p];
+      slot_clear[p] = slot_clear_vec[p];
+      slot_ready_vec[p] = slot_ready[p];
+      slot_busy_vec[p] = slot_busy[p];
+    end
+  end
+
+  // Waiver: the first cut starts no load
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                               os_start;
+  logic         [         NP-1:0]     os_start_load;
+  logic                               os_take;
+  logic         [         NP-1:0]     os_flag_set;
+  logic         [   DOMAIN_W-1:0]     os_load_domain;
+  logic         [         NP-1:0]     os_one_step;
+  logic         [NP-1:0][DOMAIN_W-1:0] os_one_step_domain;
+  logic         [         ND-1:0]     os_domain_one_step;
+  ram_op_t                            os_ram_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wc_msg_slots #(
+      .CFG     (CFG),
+      .tx_req_t(tx_req_t),
+      .rpt_t   (rpt_t),
+      .slot_t  (slot_t)
+  ) u_slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs           (regs),
+      .port_up        (up),
+      .count          (count),
+      .sync_tx_valid  (sync_tx_valid),
+      .sync_tx        (sync_tx),
+      .start_ok       (1'b0),
+      .start          (os_start),
+      .start_load     (os_start_load),
+      .take           (os_take),
+      .flag_set       (os_flag_set),
+      .load_domain    (os_load_domain),
+      .req_valid      (1'b0),
+      .req_domain     ('0),
+      .req_ports      ('0),
+      .pick_valid     (pick_valid),
+      .pick_job       (pick_job),
+      .build_abort    (1'b0),
+      .build_two_step (1'b0),
+      .done_port      (done_port),
+      .sync_tlast     ('0),
+      .cpl_valid      (cpl_valid_vec),
+      .cpl_tag        (cpl_tag_vec),
+      .cpl_dropped    (cpl_dropped_vec),
+      .rpt            (rpt),
+      .sync_rpt_valid (sync_rpt_valid),
+      .sync_rpt_ready (sync_rpt_ready),
+      .one_step       (os_one_step),
+      .one_step_domain(os_one_step_domain),
+      .domain_one_step(os_domain_one_step),
+      .ram_op         (os_ram_op),
+      .ram_grant      (1'b0),
+      .ram_rsp_valid  (1'b0),
+      .ram_rdata      (ram_rdata),
+      .slot_valid     (slot_valid_vec),
+      .slot           (slot_vec),
+      .slot_ready     (slot_ready_vec),
+      .slot_busy      (slot_busy_vec),
+      .slot_clear     (slot_clear_vec)
+  );
 
   // Timers and interval settings
   wc_msg_timers #(

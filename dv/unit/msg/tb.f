@@ -13,6 +13,7 @@ rtl/core/wc_msg_pending.sv
 rtl/core/wc_msg_builder.sv
 rtl/core/wc_msg_stream.sv
 rtl/core/wc_msg_records.sv
+rtl/core/wc_msg_slots.sv
 rtl/core/wc_msg_timers.sv
 rtl/core/wc_msg_events.sv
 rtl/core/wc_msg.sv

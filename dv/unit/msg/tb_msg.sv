@@ -82,6 +82,18 @@ module tb_msg;
   logic [63:0] pt_rd_data;
   logic [7:0] pt_len[ND];
   logic pt_busy[ND];
+  logic [COUNT_W-1:0] lclk_count = '0;
+  logic slot_valid[NP];
+  wc_onestep_slot_t slot[NP];
+  logic slot_ready[NP];
+  logic slot_busy[NP];
+  logic slot_clear[NP];
+
+  always @(posedge clk) lclk_count <= lclk_count + 1'b1;
+  initial for (int p = 0; p < NP; p++) begin
+    slot_ready[p] = 1'b0;
+    slot_busy[p] = 1'b0;
+  end
 
   wc_msg #(
       .CFG(CFG)
@@ -150,7 +162,13 @@ module tb_msg;
       .cnt_valid         (cnt_valid),
       .cnt               (cnt),
       .cnt_ready         (cnt_ready),
-      .irq_set           (irq_set)
+      .irq_set           (irq_set),
+      .count             (lclk_count),
+      .slot_valid        (slot_valid),
+      .slot              (slot),
+      .slot_ready        (slot_ready),
+      .slot_busy         (slot_busy),
+      .slot_clear        (slot_clear)
   );
 
   // Configuration
