@@ -216,6 +216,20 @@ module wc_msg
   logic     [   DOMAIN_W-1:0]               sync_ref_domain;
   logic     [           15:0]               sync_ref_id;
 
+  // One-step loads
+  logic                                     os_start_ok;
+  logic                                     os_start;
+  logic     [         NP-1:0]               os_start_load;
+  logic                                     os_take;
+  logic     [         NP-1:0]               os_flag_set;
+  logic     [   DOMAIN_W-1:0]               os_load_domain;
+  logic     [         NP-1:0]               os_one_step;
+  logic     [         NP-1:0][DOMAIN_W-1:0] os_one_step_domain;
+  logic                                     os_req_valid;
+  logic     [   DOMAIN_W-1:0]               os_req_domain;
+  logic     [         NP-1:0]               os_req_ports;
+  logic     [         NP-1:0]               sync_tlast;
+
   logic     [NUM_EVT_SRC-1:0]               evt_valid;
   cnt_evt_t [NUM_EVT_SRC-1:0]               evt;
   logic     [NUM_EVT_SRC-1:0]               evt_ack;
@@ -272,6 +286,17 @@ module wc_msg
       .sync_ref_valid (sync_ref_valid),
       .sync_ref_domain(sync_ref_domain),
       .sync_ref_id    (sync_ref_id),
+      .os_start_ok       (os_start_ok),
+      .os_start          (os_start),
+      .os_start_load     (os_start_load),
+      .os_take           (os_take),
+      .os_flag_set       (os_flag_set),
+      .os_load_domain    (os_load_domain),
+      .os_one_step       (os_one_step),
+      .os_one_step_domain(os_one_step_domain),
+      .req_valid         (os_req_valid),
+      .req_domain        (os_req_domain),
+      .req_ports         (os_req_ports),
       .sync_evt_valid (sync_evt_valid),
       .sync_evt       (sync_evt),
       .sync_evt_ack   (sync_evt_ack),
@@ -291,6 +316,8 @@ module wc_msg
   rec_idx_t                               done_rec;
   logic                                   refuse_irq;
   logic                                   nrec_irq;
+  logic                                   done_one_step;
+  logic                                   done_two_step;
 
   wc_msg_builder #(
       .CFG(CFG),
@@ -326,6 +353,8 @@ module wc_msg
       .done_rec        (done_rec),
       .build_active    (build_active),
       .build_job       (build_job),
+      .done_one_step   (done_one_step),
+      .done_two_step   (done_two_step),
       .refuse_evt_valid(refuse_evt_valid),
       .refuse_evt      (refuse_evt),
       .refuse_evt_ack  (refuse_evt_ack),
@@ -352,6 +381,9 @@ module wc_msg
       .abort_valid  (abort_valid),
       .done_port    (done_port),
       .done_slot    (done_slot),
+      .done_two_step(done_one_step && done_two_step),
+      .done_rec     (done_rec),
+      .sync_tlast   (sync_tlast),
       .slot_free    (slot_free),
       .free_slot    (free_slot),
       .bank_we      (bank_we),
@@ -448,19 +480,6 @@ module wc_msg
     end
   end
 
-  // Waiver: the first cut starts no load
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                               os_start;
-  logic         [         NP-1:0]     os_start_load;
-  logic                               os_take;
-  logic         [         NP-1:0]     os_flag_set;
-  logic         [   DOMAIN_W-1:0]     os_load_domain;
-  logic         [         NP-1:0]     os_one_step;
-  logic         [NP-1:0][DOMAIN_W-1:0] os_one_step_domain;
-  logic         [         ND-1:0]     os_domain_one_step;
-  ram_op_t                            os_ram_op;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   wc_msg_slots #(
       .CFG     (CFG),
       .tx_req_t(tx_req_t),
@@ -474,21 +493,21 @@ module wc_msg
       .count          (count),
       .sync_tx_valid  (sync_tx_valid),
       .sync_tx        (sync_tx),
-      .start_ok       (1'b0),
+      .start_ok       (os_start_ok),
       .start          (os_start),
       .start_load     (os_start_load),
       .take           (os_take),
       .flag_set       (os_flag_set),
       .load_domain    (os_load_domain),
-      .req_valid      (1'b0),
-      .req_domain     ('0),
-      .req_ports      ('0),
+      .req_valid      (os_req_valid),
+      .req_domain     (os_req_domain),
+      .req_ports      (os_req_ports),
       .pick_valid     (pick_valid),
       .pick_job       (pick_job),
-      .build_abort    (1'b0),
-      .build_two_step (1'b0),
+      .build_abort    (abort_valid && done_one_step),
+      .build_two_step (commit_valid && done_one_step && done_two_step),
       .done_port      (done_port),
-      .sync_tlast     ('0),
+      .sync_tlast     (sync_tlast),
       .cpl_valid      (cpl_valid_vec),
       .cpl_tag        (cpl_tag_vec),
       .cpl_dropped    (cpl_dropped_vec),
@@ -497,10 +516,9 @@ module wc_msg
       .sync_rpt_ready (sync_rpt_ready),
       .one_step       (os_one_step),
       .one_step_domain(os_one_step_domain),
-      .domain_one_step(os_domain_one_step),
-      .ram_op         (os_ram_op),
-      .ram_grant      (1'b0),
-      .ram_rsp_valid  (1'b0),
+      .ram_op         (ram_op[CLIENT_SLOTS]),
+      .ram_grant      (ram_grant[CLIENT_SLOTS]),
+      .ram_rsp_valid  (ram_rsp_valid[CLIENT_SLOTS]),
       .ram_rdata      (ram_rdata),
       .slot_valid     (slot_valid_vec),
       .slot           (slot_vec),

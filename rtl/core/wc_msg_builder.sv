@@ -49,12 +49,37 @@ module wc_msg_builder
     output rec_idx_t                                   done_rec,
     output logic                                       build_active,
     output job_t                                       build_job,
+    // a one-step Sync finished, and whether it was built two-step after all
+    output logic                                       done_one_step,
+    output logic                                       done_two_step,
     // refused Follow_Up
     output logic                                       refuse_evt_valid,
     output cnt_evt_t                                   refuse_evt,
     input  logic                                       refuse_evt_ack,
     output logic                                       refuse_irq
 );
+
+  // A port's entry of a per-port array, zero beyond NP
+  function automatic logic bit_at(input logic [NP-1:0] vector, input logic [PORT_W-1:0] port);
+    logic value;
+    value = 1'b0;
+    for (int p = 0; p < NP; p++) if (32'(port) == p) value = vector[p];
+    return value;
+  endfunction
+
+  function automatic logic [SERIAL_W-1:0] epoch_at(input logic [PORT_W-1:0] port);
+    logic [SERIAL_W-1:0] value;
+    value = '0;
+    for (int p = 0; p < NP; p++) if (32'(port) == p) value = epoch[p];
+    return value;
+  endfunction
+
+  function automatic logic [7:0] log_pdelay_at(input logic [PORT_W-1:0] port);
+    logic [7:0] value;
+    value = '0;
+    for (int p = 0; p < NP; p++) if (32'(port) == p) value = regs.log_pdelay_interval[p];
+    return value;
+  endfunction
 
   typedef enum logic [1:0] {
     OP_NONE,
@@ -70,7 +95,8 @@ module wc_msg_builder
     ADDR_PORT_TX,
     ADDR_PORT_BODY,
     ADDR_SYNC_REF,
-    ADDR_PD_TIMER
+    ADDR_PD_TIMER,
+    ADDR_DOMAIN2
   } addr_sel_e;
 
   typedef struct packed {
@@ -83,6 +109,7 @@ module wc_msg_builder
     logic       take_seq;
     logic       take_ref;
     logic       take_slgfc;
+    logic       check;
     logic       guard;
     logic       last;
   } step_t;
@@ -103,11 +130,35 @@ module wc_msg_builder
   endfunction
 
   // Step programs
-  function automatic step_t program_step(input wc_tx_kind_e kind, input logic [STEP_W-1:0] step);
+  function automatic step_t program_step(input wc_tx_kind_e kind, input logic one_step,
+                                         input logic [STEP_W-1:0] step);
     step_t s;
     s = make_step(OP_NONE, ADDR_PD_TX, -1, -1);
     unique case (kind)
-      TXK_SYNC: begin
+      // A one-step Sync checks domain word 0 against its ref_id before it
+      // writes its flags and length, and reads word 0 twice for its TLV
+      TXK_SYNC: if (one_step) begin
+        unique case (step)
+          3'd0: s = make_step(OP_READ, ADDR_SYNC_REF, 0, 1);
+          3'd1: begin
+            s = make_step(OP_READ, ADDR_DOMAIN, 4, 3);
+            s.take_ref = 1'b1;
+          end
+          3'd2: begin
+            s = make_step(OP_READ, ADDR_DOMAIN, 6, 7);
+            s.check = 1'b1;
+          end
+          3'd3: begin
+            s = make_step(OP_READ, ADDR_DOMAIN2, 10, 9);
+            s.take_slgfc = 1'b1;
+          end
+          3'd4: s = make_step(OP_HOLD, ADDR_PD_TX, 8, 11);
+          default: begin
+            s = make_step(OP_WRITE, ADDR_PD_TX, 2, 5);
+            s.last = 1'b1;
+          end
+        endcase
+      end else begin
         unique case (step)
           3'd0: s = make_step(OP_READ, ADDR_SYNC_REF, 0, 1);
           3'd1: begin
@@ -207,16 +258,24 @@ module wc_msg_builder
 
   assign current = active ? build_job : job;
   assign current_rec = rec_index(current.kind, current.domain);
-  assign plan = program_step(current.kind, active ? step : '0);
-  assign next_plan = program_step(current.kind, step + 1'b1);
-  assign port_lost = !port_up[current.port] || (!active && job_lost);
+  assign plan = program_step(current.kind, current.one_step, active ? step : '0);
+  assign next_plan = program_step(current.kind, current.one_step, step + 1'b1);
+  assign port_lost = !bit_at(port_up, current.port) || (!active && job_lost);
+
+  // A one-step Sync is built two-step when domain word 0 no longer holds the
+  // Sync its slot was prepared for
+  logic mismatch;
+  logic two_step_hold;
+  logic built_two_step;
+  assign mismatch = ram_rdata[DW0_UPSTREAM_SEQ+:16] != ref_hold;
+  assign built_two_step = plan.check ? mismatch : two_step_hold;
 
   // Follow_Up pairing guard: the Sync of this sequenceId was sent and stamped
   always_comb begin
     guard_fail = 1'b0;
     if (plan.guard) begin
       guard_fail = !(ram_rdata[PD_GUARD_VALID] &&
-                     ram_rdata[PD_GUARD_EPOCH+:SERIAL_W] == epoch[current.port] &&
+                     ram_rdata[PD_GUARD_EPOCH+:SERIAL_W] == epoch_at(current.port) &&
                      ram_rdata[PD_GUARD_SEQ+:16] == hold);
     end
   end
@@ -240,6 +299,7 @@ module wc_msg_builder
       ADDR_PD_TX: step_addr = ctx_pd_addr(current.port, current.domain, 2'(PD_TX));
       ADDR_PD_FUP: step_addr = ctx_pd_addr(current.port, current.domain, 2'(PD_FUP_BODY));
       ADDR_DOMAIN: step_addr = ctx_domain_addr(current.domain, 2'd0);
+      ADDR_DOMAIN2: step_addr = ctx_domain_addr(current.domain, 2'd2);
       ADDR_PORT_TX: step_addr = ctx_port_addr(current.port, 2'(PORT_TX));
       ADDR_SYNC_REF: step_addr = sync_ref_addr(current.domain);
       ADDR_PD_TIMER: step_addr = ctx_pd_addr(current.port, current.domain, 2'(PD_TIMER));
@@ -279,7 +339,8 @@ module wc_msg_builder
   end
 
   // Frame image from the template and this step's sources
-  typedef logic [FRAME_BYTES-1:0][7:0] image_t;
+  // Sized to the 16 words a 4-bit word index can name, so every read is in range
+  typedef logic [16*8-1:0][7:0] image_t;
 
   function automatic image_t put(input image_t image, input int offset, input int count,
                                  input logic [127:0] value);
@@ -321,8 +382,13 @@ module wc_msg_builder
         sequence_id = ram_rdata[PD_SYNC_SEQ+:16];
         interval = ram_rdata[PD_LOG_SYNC+:8];
         correction = '0;
-        flags = FLAG_TWO_STEP | FLAG_PTP_TIMESCALE;
-        length = LEN_SYNC;
+        if (current.one_step && !built_two_step) begin
+          flags  = FLAG_PTP_TIMESCALE;
+          length = LEN_SYNC_ONE_STEP;
+        end else begin
+          flags  = FLAG_TWO_STEP | FLAG_PTP_TIMESCALE;
+          length = LEN_SYNC;
+        end
         control = 8'd0;
       end
       TXK_FOLLOW_UP: begin
@@ -352,7 +418,7 @@ module wc_msg_builder
       end
       TXK_PDELAY_REQ: begin
         sequence_id = ram_rdata[PT_PDREQ_SEQ+:16];
-        interval = regs.log_pdelay_interval[current.port];
+        interval = log_pdelay_at(current.port);
         correction = '0;
         flags = '0;
         length = LEN_PDELAY;
@@ -392,6 +458,20 @@ module wc_msg_builder
       image = put(image, 62, 3, 128'(ORG_ID_IEEE_802_1));
       image = put(image, 65, 3, 128'(FUP_TLV_SUBTYPE));
       image = put(image, 68, 4, 128'(fup_body.rate_offset));
+      image = put(image, 72, 2, 128'(ram_rdata[15:0]));
+      image = put(image, 74, 12, 128'(ram_rdata[111:16]));
+      image = put(image, 86, 2, 128'(ram_rdata[143:128]));
+      image = put(image, 88, 2, 128'(hold));
+    end
+    // One-step Sync: origin and Follow_Up information TLV of domain words 0
+    // and 2; a Sync built two-step after all keeps zeros there
+    if (current.kind == TXK_SYNC && current.one_step && !built_two_step) begin
+      image = put(image, 48, 10, 128'(ram_rdata[DW0_ORIGIN+:80]));
+      image = put(image, 58, 2, 128'(TLV_ORG_EXTENSION));
+      image = put(image, 60, 2, 128'(FUP_TLV_LENGTH));
+      image = put(image, 62, 3, 128'(ORG_ID_IEEE_802_1));
+      image = put(image, 65, 3, 128'(FUP_TLV_SUBTYPE));
+      image = put(image, 68, 4, 128'(ram_rdata[DW2_RATE+:32]));
       image = put(image, 72, 2, 128'(ram_rdata[15:0]));
       image = put(image, 74, 12, 128'(ram_rdata[111:16]));
       image = put(image, 86, 2, 128'(ram_rdata[143:128]));
@@ -447,6 +527,8 @@ module wc_msg_builder
   assign done_port = current.port;
   assign done_slot = current.slot;
   assign done_rec = current_rec;
+  assign done_one_step = current.kind == TXK_SYNC && current.one_step;
+  assign done_two_step = built_two_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -455,7 +537,9 @@ module wc_msg_builder
       build_job <= '0;
       hold <= '0;
       ref_hold <= '0;
+      two_step_hold <= 1'b0;
     end else begin
+      if (advance && plan.check) two_step_hold <= mismatch;
       if (advance) begin
         if (finish) begin
           active <= 1'b0;

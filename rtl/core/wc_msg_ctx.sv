@@ -1,6 +1,6 @@
 // Context RAM of the message engine and its arbiter. One access a cycle goes
 // to, in order: the write half of a read-modify-write, the builder in mid-frame,
-// the timer sweep once it has waited, the builder starting a frame or wc_sync's
+// the timer sweep once it has waited, the one-step sequenceId reads, the builder starting a frame or wc_sync's
 // context port (taking turns), then the record engine, requests and timers. A client's read that holds the next
 // cycle for its write is refused while the builder will need the next cycle.
 // After reset every word is written with its reset value before any client runs.
@@ -49,10 +49,12 @@ module wc_msg_ctx
   client_e                   reserved_owner;
   logic                      turn_sync;
   logic                      hold_allowed;
-  logic    [NUM_CLIENTS-1:0] want;
+  // Sized to every value of client_e, so the reserved owner always names an entry
+  logic    [            7:0] want;
 
   always_comb begin
     hold_allowed = !build_need_next;
+    want = '0;
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       want[c] = op[c].valid && (c == int'(CLIENT_BUILD) || !op[c].hold || hold_allowed);
     end
@@ -68,6 +70,8 @@ module wc_msg_ctx
       grant[CLIENT_BUILD] = 1'b1;
     end else if (want[CLIENT_TIMER] && timer_boost) begin
       grant[CLIENT_TIMER] = 1'b1;
+    end else if (want[CLIENT_SLOTS]) begin
+      grant[CLIENT_SLOTS] = 1'b1;
     end else if (want[CLIENT_BUILD] && want[CLIENT_SYNC]) begin
       if (turn_sync) grant[CLIENT_SYNC] = 1'b1;
       else grant[CLIENT_BUILD] = 1'b1;
@@ -152,7 +156,10 @@ module wc_msg_ctx
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
 
   a_grant_wanted :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~want) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~want[NUM_CLIENTS-1:0]) == '0);
+
+  a_reserved_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_valid |-> 32'(reserved_owner) < NUM_CLIENTS);
 
   a_hold_then_write :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -56,6 +56,18 @@ module wc_msg_pending
     output logic                                   sync_ref_valid,
     output logic     [  DOMAIN_W-1:0]              sync_ref_domain,
     output logic     [          15:0]              sync_ref_id,
+    // one-step requests, loaded by wc_msg_slots
+    output logic                                   os_start_ok,
+    input  logic                                   os_start,
+    input  logic     [        NP-1:0]              os_start_load,
+    input  logic                                   os_take,
+    input  logic     [        NP-1:0]              os_flag_set,
+    input  logic     [  DOMAIN_W-1:0]              os_load_domain,
+    input  logic     [        NP-1:0]              os_one_step,
+    input  logic     [        NP-1:0][DOMAIN_W-1:0] os_one_step_domain,
+    output logic                                   req_valid,
+    output logic     [  DOMAIN_W-1:0]              req_domain,
+    output logic     [        NP-1:0]              req_ports,
     // counter events
     output logic     [        NP-1:0]              sync_evt_valid,
     output cnt_evt_t [        NP-1:0]              sync_evt,
@@ -73,6 +85,31 @@ module wc_msg_pending
   localparam int unsigned SRC_BMCA = 2;
 
   logic [NP-1:0][NUM_REC-1:0] pending;
+
+  // Scheduler outputs, used by the Sync source to see a Sync pick
+  logic              flag_pick;
+  logic              bmca_pick;
+  logic [PORT_W-1:0] pick_port;
+  logic [PORT_W-1:0] sched_next;
+
+  // A port's flag of a record, zero for a port number beyond NP
+  // Waiver: the index names a record, below NUM_REC
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pending_at(input logic [PORT_W-1:0] port, input rec_idx_t index);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic value;
+    value = 1'b0;
+    for (int p = 0; p < NP; p++) if (32'(port) == p) value = pending[p][index];
+    return value;
+  endfunction
+
+  // A port's bit of a vector, zero for a port number beyond NP
+  function automatic logic bit_at(input logic [NP-1:0] vector, input logic [PORT_W-1:0] port);
+    logic value;
+    value = 1'b0;
+    for (int p = 0; p < NP; p++) if (32'(port) == p) value = vector[p];
+    return value;
+  endfunction
 
   function automatic logic [PORT_W-1:0] first_port(input logic [MAX_PORTS-1:0] mask);
     for (int p = 0; p < NP; p++) if (mask[p]) return PORT_W'(p);
@@ -111,18 +148,29 @@ module wc_msg_pending
   logic                  sync_ref_room;
   logic                  sync_accept;
   logic                  sync_discard;
+  logic                  sync_one_step;
+  logic                  sync_apply;
+  logic                  sync_domain_busy;
+  // Waiver: only the one-step flag of the body is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wc_tx_body_onestep_t   sync_body;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     sync_port = first_port(sync_tx.port_mask);
     sync_rec = rec_index(sync_tx.kind, sync_tx.domain);
     sync_is_sync = sync_tx.kind == TXK_SYNC;
     sync_is_fup = sync_tx.kind == TXK_FOLLOW_UP;
-    sync_port_ok = port_up[sync_port] && 32'(sync_tx.domain) < ND;
+    sync_body = wc_tx_body_onestep_t'(sync_tx.body);
+    sync_one_step = sync_is_sync && !sync_tx.cancel && sync_body.one_step;
+    sync_port_ok = bit_at(port_up, sync_port) && 32'(sync_tx.domain) < ND;
     for (int p = 0; p < NP; p++) begin
       sync_mask[p]  = sync_tx.port_mask[p] && port_up[p];
       sync_hit[p]   = pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(sync_tx.domain)];
-      // a newer Sync of the domain also withdraws older ones outside its mask
-      sync_event[p] = sync_hit[p] && (sync_tx.cancel ? sync_mask[p] : 1'b1);
+      // a newer Sync of the domain also withdraws older ones outside its mask,
+      // except a one-step Sync, which only replaces those of its mask
+      sync_event[p] = sync_hit[p] &&
+          ((sync_tx.cancel || sync_one_step) ? sync_tx.port_mask[p] && port_up[p] : 1'b1);
     end
     sync_conflict = busy_with(sync_port, sync_rec);
     sync_write = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && !sync_conflict &&
@@ -131,7 +179,17 @@ module wc_msg_pending
         !(sync_is_fup && sync_port_ok) && !req_evt_valid[SRC_SYNC];
     // a ref_id of another domain still waiting for its write holds a request
     sync_ref_room = sync_tx.cancel || !sync_ref_valid || sync_ref_domain == sync_tx.domain;
-    if (sync_is_sync) begin
+    // A one-step Sync is applied when its loads start, which waits while a
+    // Sync of its domain is picked or being built, so that each sequenceId
+    // read for a slot is the one its frame is built with
+    sync_domain_busy = (flag_pick && pick_job.kind == TXK_SYNC && pick_job.domain == sync_tx.domain) ||
+        (job_valid && job.kind == TXK_SYNC && job.domain == sync_tx.domain) ||
+        (build_active && build_job.kind == TXK_SYNC && build_job.domain == sync_tx.domain);
+    os_start_ok = sync_tx_valid && init_done && sync_one_step &&
+        (sync_event & sync_evt_valid) == '0 && sync_ref_room && !sync_domain_busy;
+    if (sync_one_step) begin
+      sync_accept = os_take;
+    end else if (sync_is_sync) begin
       sync_accept = sync_tx_valid && init_done && (sync_event & sync_evt_valid) == '0 &&
           sync_ref_room;
     end else if (sync_is_fup && sync_port_ok) begin
@@ -142,6 +200,18 @@ module wc_msg_pending
   end
 
   assign sync_tx_ready = sync_accept;
+
+  // A Sync request is applied to the flags when it is taken, or for a
+  // one-step Sync when its loads start. wc_msg_slots hears of every port
+  // whose Sync flag of the domain it sets or clears.
+  assign sync_apply = sync_one_step ? os_start : sync_accept && sync_is_sync;
+  assign req_valid = sync_apply;
+  assign req_domain = sync_tx.domain;
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      req_ports[p] = (sync_tx.cancel || sync_one_step) ? sync_tx.port_mask[p] : 1'b1;
+    end
+  end
 
   // Pdelay source; Pdelay_Req keeps its ref_id in port word 0, so it needs a
   // read-modify-write, and its write is skipped if the builder took the flag
@@ -159,7 +229,7 @@ module wc_msg_pending
     pdelay_port = first_port(pdelay_tx.port_mask);
     pdelay_rec = rec_index(pdelay_tx.kind, '0);
     pdelay_kind_ok = pdelay_tx.kind inside {TXK_PDELAY_REQ, TXK_PDELAY_RESP, TXK_PDELAY_RESP_FUP};
-    pdelay_port_ok = port_up[pdelay_port];
+    pdelay_port_ok = bit_at(port_up, pdelay_port);
     pdelay_conflict = busy_with(pdelay_port, pdelay_rec);
     pdelay_write = pdelay_tx_valid && init_done && pdelay_kind_ok && pdelay_port_ok &&
         !pdelay_conflict && !req_evt_valid[SRC_PDELAY];
@@ -220,16 +290,21 @@ module wc_msg_pending
     else pdelay_hold <= !pdelay_hold && ram_grant && ram_op.hold;
   end
 
-  // BMCA source: one Announce or Signaling request at a time. It becomes a job
-  // only when no flag is waiting, and it is held, body and all, until the
-  // builder is done with it, so the builder reads it in place.
+  // BMCA source: one Announce or Signaling request at a time. It is held,
+  // body and all, until the builder is done with it, so the builder reads it
+  // in place. It becomes a job when no flag can be picked, and also at the
+  // latest after one flag job: a flag picked while it waits gives it the next
+  // turn, and its port's flags wait meanwhile, so its free slot stays free.
   logic [PORT_W-1:0] bmca_port;
   logic              bmca_kind_ok;
   logic              bmca_port_ok;
+  logic              bmca_slot_free;
+  logic              bmca_free_slot;
   logic              bmca_picked;
   logic              bmca_refuse;
   logic              bmca_hand_back;
-  logic              bmca_pick;
+  logic              bmca_wait;
+  logic              bmca_turn;
 
   // A request for a port with both slots busy is handed back at once, so one
   // stalled MAC cannot hold up the Announce and Signaling of every other port.
@@ -237,11 +312,15 @@ module wc_msg_pending
   always_comb begin
     bmca_port = first_port(bmca_tx.port_mask);
     bmca_kind_ok = kind_from_bmca(bmca_tx.kind) && 32'(bmca_tx.domain) < ND;
-    bmca_port_ok = port_up[bmca_port];
+    bmca_port_ok = bit_at(port_up, bmca_port);
+    bmca_slot_free = bit_at(slot_free, bmca_port);
+    bmca_free_slot = bit_at(free_slot, bmca_port);
     bmca_refuse = bmca_tx_valid && init_done && !bmca_picked && !(bmca_kind_ok && bmca_port_ok) &&
         !req_evt_valid[SRC_BMCA];
     bmca_hand_back = bmca_tx_valid && init_done && !bmca_picked && bmca_kind_ok && bmca_port_ok &&
-        !slot_free[bmca_port];
+        !bmca_slot_free;
+    bmca_wait = bmca_tx_valid && init_done && !bmca_picked && bmca_kind_ok && bmca_port_ok &&
+        bmca_slot_free;
     for (int p = 0; p < NP; p++) bmca_tx_room[p] = !port_up[p] || slot_free[p];
   end
 
@@ -249,13 +328,13 @@ module wc_msg_pending
   assign bmca_tx_retry = bmca_hand_back;
 
   // Scheduler
-  logic     [PORT_W-1:0]              sched_next;
   logic     [    NP-1:0][NUM_REC-1:0] candidate;
   logic     [    NP-1:0]              eligible;
   rec_idx_t [    NP-1:0]              choice;
+  rec_idx_t                           pick_choice;
+  logic                               pick_free_slot;
+  logic                               pick_one_step;
   logic                               pick_port_found;
-  logic     [PORT_W-1:0]              pick_port;
-  logic                               flag_pick;
 
   localparam rec_idx_t [NUM_REC-1:0] SERVICE_ORDER = '{
       rec_idx_t'(REC_PDREQ),
@@ -274,39 +353,49 @@ module wc_msg_pending
   always_comb begin
     for (int p = 0; p < NP; p++) begin
       candidate[p] = pending[p] & record_free[p];
-      eligible[p] = port_up[p] && slot_free[p] && candidate[p] != '0;
+      eligible[p] = port_up[p] && slot_free[p] && candidate[p] != '0 &&
+          !(bmca_wait && 32'(bmca_port) == p);
       choice[p] = SERVICE_ORDER[0];
       for (int i = NUM_REC - 1; i >= 0; i--) begin
         if (candidate[p][SERVICE_ORDER[i]]) choice[p] = SERVICE_ORDER[i];
       end
     end
-    pick_port_found = 1'b0;
-    pick_port = '0;
-    for (int i = NP - 1; i >= 0; i--) begin
-      int unsigned p;
-      p = 32'(sched_next) + 32'(i);
-      if (p >= NP) p = p - NP;
-      if (eligible[p]) begin
-        pick_port_found = 1'b1;
-        pick_port = PORT_W'(p);
+    {pick_port_found, pick_port} = round_robin(MAX_PORTS'(eligible), sched_next, NP);
+    // The picked port's choice, selected over the ports
+    pick_choice = SERVICE_ORDER[0];
+    pick_free_slot = 1'b0;
+    pick_one_step = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      if (32'(pick_port) == p) begin
+        pick_choice = choice[p];
+        pick_free_slot = free_slot[p];
+        // a Sync whose slot answered is built one-step
+        pick_one_step = os_one_step[p] && choice[p] < rec_idx_t'(REC_FUP) &&
+            os_one_step_domain[p] == rec_domain(choice[p]);
       end
     end
-    flag_pick = pick_port_found && (!job_valid || job_ready);
-    bmca_pick = !pick_port_found && (!job_valid || job_ready) && bmca_tx_valid && init_done &&
-        !bmca_picked && bmca_kind_ok && bmca_port_ok && slot_free[bmca_port] &&
-        candidate[bmca_port] == '0;
+    bmca_pick = (!job_valid || job_ready) && bmca_wait && (!pick_port_found || bmca_turn);
+    flag_pick = pick_port_found && (!job_valid || job_ready) && !bmca_pick;
     pick_valid = flag_pick || bmca_pick;
     if (flag_pick) begin
-      pick_job.port   = pick_port;
-      pick_job.kind   = rec_kind(choice[pick_port]);
-      pick_job.domain = rec_domain(choice[pick_port]);
-      pick_job.slot   = free_slot[pick_port];
+      pick_job.port     = pick_port;
+      pick_job.kind     = rec_kind(pick_choice);
+      pick_job.domain   = rec_domain(pick_choice);
+      pick_job.slot     = pick_free_slot;
+      pick_job.one_step = pick_one_step;
     end else begin
-      pick_job.port   = bmca_port;
-      pick_job.kind   = bmca_tx.kind;
-      pick_job.domain = bmca_tx.domain;
-      pick_job.slot   = free_slot[bmca_port];
+      pick_job.port     = bmca_port;
+      pick_job.kind     = bmca_tx.kind;
+      pick_job.domain   = bmca_tx.domain;
+      pick_job.slot     = bmca_free_slot;
+      pick_job.one_step = 1'b0;
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bmca_turn <= 1'b0;
+    else if (bmca_pick) bmca_turn <= 1'b0;
+    else if (flag_pick && bmca_wait) bmca_turn <= 1'b1;
   end
 
   // A job whose port went down while it waited is abandoned by the builder,
@@ -328,7 +417,7 @@ module wc_msg_pending
         if (flag_pick) sched_next <= (32'(pick_port) == NP - 1) ? '0 : pick_port + 1'b1;
       end else begin
         if (job_ready) job_valid <= 1'b0;
-        if (job_valid && !port_up[job.port]) job_lost <= 1'b1;
+        if (job_valid && !bit_at(port_up, job.port)) job_lost <= 1'b1;
       end
     end
   end
@@ -343,10 +432,13 @@ module wc_msg_pending
       sync_ref_id <= '0;
     end else begin
       if (sync_ref_written) sync_ref_valid <= 1'b0;
-      if (sync_accept && sync_is_sync) begin
+      if (sync_apply) begin
         for (int p = 0; p < NP; p++) begin
           if (sync_tx.cancel) begin
             if (sync_mask[p]) pending[p][sync_rec] <= 1'b0;
+          end else if (sync_one_step) begin
+            // a loaded port gets its flag when its slot answers
+            if (sync_tx.port_mask[p]) pending[p][sync_rec] <= sync_mask[p] && !os_start_load[p];
           end else begin
             pending[p][sync_rec] <= sync_mask[p];
           end
@@ -363,6 +455,7 @@ module wc_msg_pending
       end
       if (flag_pick) pending[pick_job.port][rec_index(pick_job.kind, pick_job.domain)] <= 1'b0;
       for (int p = 0; p < NP; p++) begin
+        if (os_flag_set[p]) pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(os_load_domain)] <= 1'b1;
         if (!port_up[p]) pending[p] <= '0;
       end
     end
@@ -386,7 +479,7 @@ module wc_msg_pending
       req_evt <= '0;
     end else begin
       for (int p = 0; p < NP; p++) begin
-        if (sync_accept && sync_is_sync && sync_event[p]) begin
+        if (sync_apply && sync_event[p]) begin
           sync_evt_valid[p]  <= 1'b1;
           sync_evt_cancel[p] <= sync_tx.cancel;
         end else if (sync_evt_ack[p]) begin
@@ -394,7 +487,7 @@ module wc_msg_pending
         end
       end
 
-      if (sync_accept && sync_is_fup && sync_port_ok && pending[sync_port][sync_rec]) begin
+      if (sync_accept && sync_is_fup && sync_port_ok && pending_at(sync_port, sync_rec)) begin
         req_evt_valid[SRC_SYNC] <= 1'b1;
         req_evt[SRC_SYNC] <= discard(sync_port, sync_tx.kind, RSN_REPLACED);
       end else if (sync_accept && !sync_is_sync && !(sync_is_fup && sync_port_ok)) begin
@@ -406,7 +499,7 @@ module wc_msg_pending
         req_evt_valid[SRC_SYNC] <= 1'b0;
       end
 
-      if (pdelay_accept && pdelay_kind_ok && pdelay_port_ok && pending[pdelay_port][pdelay_rec])
+      if (pdelay_accept && pdelay_kind_ok && pdelay_port_ok && pending_at(pdelay_port, pdelay_rec))
       begin
         req_evt_valid[SRC_PDELAY] <= 1'b1;
         req_evt[SRC_PDELAY] <= discard(pdelay_port, pdelay_tx.kind, RSN_REPLACED);

@@ -13,6 +13,9 @@ package wc_msg_pkg;
   // Announce and Signaling name their slot's kind and domain but have no record
   localparam int unsigned REC_ANNOUNCE = 11;
   localparam int unsigned REC_SIGNALING = 15;
+  // A one-step Sync names its frame-buffer slot's kind and domain with these;
+  // its record is the Sync record of its domain
+  localparam int unsigned REC_ONE_STEP = 19;
 
   typedef logic [REC_W-1:0] rec_idx_t;
 
@@ -35,6 +38,7 @@ package wc_msg_pkg;
     wc_tx_kind_e kind;
     logic [DOMAIN_W-1:0] domain;
     logic slot;
+    logic one_step;  // a Sync whose shim slot is loaded: built one-step
   } job_t;
 
   // Context RAM clients, in the order of the arbiter's request vector
@@ -43,10 +47,11 @@ package wc_msg_pkg;
     CLIENT_SYNC = 3'd1,
     CLIENT_RECORD = 3'd2,
     CLIENT_REQUEST = 3'd3,
-    CLIENT_TIMER = 3'd4
+    CLIENT_TIMER = 3'd4,
+    CLIENT_SLOTS = 3'd5
   } client_e;
 
-  localparam int unsigned NUM_CLIENTS = 5;
+  localparam int unsigned NUM_CLIENTS = 6;
 
   typedef struct packed {
     logic valid;
@@ -116,7 +121,6 @@ package wc_msg_pkg;
   localparam logic [15:0] TLV_GPTP_CAPABLE = 16'h8000;
   localparam logic [15:0] GPTP_CAPABLE_LENGTH = 16'd12;
   localparam logic [23:0] GPTP_CAPABLE_SUBTYPE = 24'h000004;
-  localparam int unsigned FRAME_BYTES = 96;
 
   function automatic rec_idx_t rec_index(input wc_tx_kind_e kind,
                                          input logic [DOMAIN_W-1:0] domain);
@@ -138,14 +142,16 @@ package wc_msg_pkg;
     if (index == rec_idx_t'(REC_PDRESP)) return TXK_PDELAY_RESP;
     if (index == rec_idx_t'(REC_PDFUP)) return TXK_PDELAY_RESP_FUP;
     if (index < rec_idx_t'(REC_SIGNALING)) return TXK_ANNOUNCE;
-    return TXK_SIGNALING;
+    if (index < rec_idx_t'(REC_ONE_STEP)) return TXK_SIGNALING;
+    return TXK_SYNC;
   endfunction
 
   function automatic logic [DOMAIN_W-1:0] rec_domain(input rec_idx_t index);
     if (index < rec_idx_t'(REC_PDREQ)) return index[DOMAIN_W-1:0];
     if (index < rec_idx_t'(REC_ANNOUNCE)) return '0;
     if (index < rec_idx_t'(REC_SIGNALING)) return DOMAIN_W'(index - rec_idx_t'(REC_ANNOUNCE));
-    return DOMAIN_W'(index - rec_idx_t'(REC_SIGNALING));
+    if (index < rec_idx_t'(REC_ONE_STEP)) return DOMAIN_W'(index - rec_idx_t'(REC_SIGNALING));
+    return DOMAIN_W'(index - rec_idx_t'(REC_ONE_STEP));
   endfunction
 
   // Kinds that keep an awaiting-completion record; Announce and Signaling are
@@ -192,6 +198,31 @@ package wc_msg_pkg;
     endcase
   endfunction
 
+  // Frame-buffer slots name their frame by record index, with a one-step Sync
+  // apart
+  function automatic logic [BEAT_W-1:0] slot_beats(input rec_idx_t index,
+                                                   input logic [7:0] path_len);
+    if (index >= rec_idx_t'(REC_ONE_STEP)) return BEAT_W'(12);
+    return frame_beats(rec_kind(index), path_len);
+  endfunction
+
+  function automatic logic [7:0] slot_last_keep(input rec_idx_t index, input logic [7:0] path_len);
+    if (index >= rec_idx_t'(REC_ONE_STEP)) return 8'h03;
+    return last_keep(rec_kind(index), path_len);
+  endfunction
+
+  // One-step slot loading: a request is sent two-step at once unless its
+  // ref_count lies at least ONE_STEP_MIN_LEAD counts ahead, and a load whose
+  // port went down is given up once the count is ONE_STEP_GIVE_UP past
+  // ref_count, when a transmit half that is up has answered
+  localparam logic [COUNT_W-1:0] ONE_STEP_MIN_LEAD = COUNT_W'(16);
+  localparam logic [COUNT_W-1:0] ONE_STEP_GIVE_UP = COUNT_W'(16);
+
+  // Domain word 0 and 2 fields of a one-step Sync (written by wc_sync)
+  localparam int unsigned DW0_ORIGIN = 144;
+  localparam int unsigned DW0_UPSTREAM_SEQ = 224;
+  localparam int unsigned DW2_RATE = 64;
+
   // Announce beats from this one on come from the path trace
   localparam int unsigned ANNOUNCE_SLOT_BEATS = 10;
 
@@ -207,6 +238,34 @@ package wc_msg_pkg;
     logic [BANK_ADDR_W-1:0] index;
     index = BANK_ADDR_W'({port, slot});
     return (index << 2) + (index << 1);
+  endfunction
+
+  // Round robin over the ports of a mask from port next on: the first set
+  // port at or after next, else the first set port. Every index is a loop
+  // constant, so no read passes the end of a per-port array.
+  function automatic logic [PORT_W:0] round_robin(input logic [MAX_PORTS-1:0] mask,
+                                                  input logic [PORT_W-1:0] next,
+                                                  input int unsigned count);
+    logic              found_high;
+    logic [PORT_W-1:0] high;
+    logic              found_low;
+    logic [PORT_W-1:0] low;
+    found_high = 1'b0;
+    high = '0;
+    found_low = 1'b0;
+    low = '0;
+    for (int p = MAX_PORTS - 1; p >= 0; p--) begin
+      if (p < count && mask[p]) begin
+        found_low = 1'b1;
+        low = PORT_W'(p);
+        if (p >= 32'(next)) begin
+          found_high = 1'b1;
+          high = PORT_W'(p);
+        end
+      end
+    end
+    if (found_high) return {1'b1, high};
+    return {found_low, low};
   endfunction
 
   function automatic logic [CTX_ADDR_W-1:0] domain_timer_addr(input logic [DOMAIN_W-1:0] domain);

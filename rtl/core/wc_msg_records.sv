@@ -132,21 +132,28 @@ module wc_msg_records
 
   assign free_to_start = !stage_valid && !sync_rpt_valid && !pdelay_rpt_valid && !nrec_evt_valid;
 
+  // The chosen port's stamp, selected over the ports
+  stamp_t stamp_sel;
+  logic   stamp_need_rpt;
+  logic   stamp_one_step_port;
+
   always_comb begin
-    stamp_found = 1'b0;
-    stamp_port  = '0;
-    for (int i = NP - 1; i >= 0; i--) begin
-      int unsigned p;
-      p = 32'(rr_next) + 32'(i);
-      if (p >= NP) p = p - NP;
-      if (stamp_valid[p]) begin
-        stamp_found = 1'b1;
-        stamp_port  = PORT_W'(p);
+    {stamp_found, stamp_port} = round_robin(MAX_PORTS'(stamp_valid), rr_next, NP);
+    stamp_sel = stamp[0];
+    stamp_one_step_port = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      if (32'(stamp_port) == p) begin
+        stamp_sel = stamp[p];
+        stamp_one_step_port = regs.one_step_enable[p];
       end
     end
-    stamp_known = stamp_record(stamp[stamp_port], stamp_rec);
-    stamp_general = stamp[stamp_port].msg_type inside {MSG_ANNOUNCE, MSG_SIGNALING};
-    stamp_lookup = stamp_known && need_rpt[stamp_port][stamp_rec];
+    stamp_known = stamp_record(stamp_sel, stamp_rec);
+    stamp_general = stamp_sel.msg_type inside {MSG_ANNOUNCE, MSG_SIGNALING};
+    stamp_need_rpt = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      if (32'(stamp_port) == p) stamp_need_rpt = need_rpt[p][stamp_rec];
+    end
+    stamp_lookup = stamp_known && stamp_need_rpt;
 
     drop_found = 1'b0;
     drop_port = '0;
@@ -177,6 +184,27 @@ module wc_msg_records
   logic                  take_drop;
   logic                  skip_stamp;
 
+  // The stage port's state, selected over the ports
+  logic                stage_need_rpt;
+  logic [SERIAL_W-1:0] stage_epoch;
+  logic                stage_stale;
+  logic                stamp_stale;
+
+  always_comb begin
+    stage_need_rpt = 1'b0;
+    stage_epoch = '0;
+    stage_stale = 1'b0;
+    stamp_stale = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      if (32'(stage_port) == p) begin
+        stage_need_rpt = need_rpt[p][stage_rec];
+        stage_epoch = epoch[p];
+        stage_stale = stale[p];
+      end
+      if (32'(stamp_port) == p) stamp_stale = stale[p];
+    end
+  end
+
   assign stage_drop = rpt.dropped;
   assign stage_port = rpt.port;
   assign stage_rec  = rec_index(rpt.kind, rpt.domain);
@@ -201,7 +229,7 @@ module wc_msg_records
         record_ref = ram_rdata[PD_SYNC_REC_REF+:16];
       end
     endcase
-    stage_match = stage_valid && !stage_drop && ram_rsp_valid && need_rpt[stage_port][stage_rec] &&
+    stage_match = stage_valid && !stage_drop && ram_rsp_valid && stage_need_rpt &&
         record_seq == rpt.sequence_id;
     guard_write = stage_match && stage_rec < rec_idx_t'(REC_FUP) && stage_two_step;
   end
@@ -219,11 +247,11 @@ module wc_msg_records
       ram_op.wdata = ram_rdata;
       ram_op.wdata[PD_GUARD_SEQ+:16] = record_seq;
       ram_op.wdata[PD_GUARD_VALID] = 1'b1;
-      ram_op.wdata[PD_GUARD_EPOCH+:SERIAL_W] = epoch[stage_port];
+      ram_op.wdata[PD_GUARD_EPOCH+:SERIAL_W] = stage_epoch;
     end else if (free_to_start && stamp_found) begin
       if (stamp_lookup) begin
         ram_op.valid = 1'b1;
-        ram_op.hold  = stamp_rec < rec_idx_t'(REC_FUP) && stamp[stamp_port].two_step;
+        ram_op.hold  = stamp_rec < rec_idx_t'(REC_FUP) && stamp_sel.two_step;
         ram_op.addr  = record_addr(stamp_port, stamp_rec);
         take_stamp   = ram_grant;
       end else begin
@@ -335,15 +363,18 @@ module wc_msg_records
         rec_idx_t index;
         index = take_drop ? drop_rec : stamp_rec;
         stage_valid <= 1'b1;
-        stage_two_step <= stamp[stamp_port].two_step;
+        stage_two_step <= stamp_sel.two_step;
         rpt.port <= take_drop ? drop_port : stamp_port;
         rpt.domain <= rec_domain(index);
         rpt.kind <= rec_kind(index);
-        rpt.sequence_id <= stamp[stamp_port].sequence_id;
-        rpt.tx_ts.count <= take_drop ? '0 : stamp[stamp_port].ts_count;
-        rpt.tx_ts.lane <= take_drop ? '0 : stamp[stamp_port].ts_lane;
+        rpt.sequence_id <= stamp_sel.sequence_id;
+        rpt.tx_ts.count <= take_drop ? '0 : stamp_sel.ts_count;
+        rpt.tx_ts.lane <= take_drop ? '0 : stamp_sel.ts_lane;
         rpt.dropped <= take_drop;
-        rpt.fallback <= !take_drop && stamp[stamp_port].fallback;
+        // A Sync that left two-step from a one-step port is routed as a
+        // fallback, whether the shim fell back or it was sent two-step at once
+        rpt.fallback <= !take_drop && (stamp_sel.fallback ||
+            (stamp_sel.msg_type == MSG_SYNC && stamp_sel.two_step && stamp_one_step_port));
       end else if (stage_valid && ram_rsp_valid) begin
         stage_valid <= 1'b0;
       end
@@ -365,11 +396,11 @@ module wc_msg_records
 
       // Reports with no record, except those of frames cut off by a link down and
       // those of Announce and Signaling, which have no record
-      if ((skip_stamp && !stale[stamp_port] && !stamp_general) ||
-          (stage_valid && !stage_drop && ram_rsp_valid && !stage_match && !stale[stage_port])) begin
+      if ((skip_stamp && !stamp_stale && !stamp_general) ||
+          (stage_valid && !stage_drop && ram_rsp_valid && !stage_match && !stage_stale)) begin
         nrec_evt_valid <= 1'b1;
         nrec_evt.port <= skip_stamp ? stamp_port : stage_port;
-        nrec_evt.msg_type <= skip_stamp ? stamp[stamp_port].msg_type : kind_msg_type(rpt.kind);
+        nrec_evt.msg_type <= skip_stamp ? stamp_sel.msg_type : kind_msg_type(rpt.kind);
         nrec_evt.kind <= CNT_DISCARD;
         nrec_evt.reason <= RSN_NO_RECORD;
         nrec_irq <= 1'b1;

@@ -25,6 +25,11 @@ module wc_msg_stream
     input  logic                                        abort_valid,
     input  logic        [  PORT_W-1:0]                  done_port,
     input  logic                                        done_slot,
+    // a one-step Sync committed two-step, and its Sync record
+    input  logic                                        done_two_step,
+    input  rec_idx_t                                    done_rec,
+    // tlast of a one-step Sync taken
+    output logic        [      NP-1:0]                  sync_tlast,
     output logic        [      NP-1:0]                  slot_free,
     output logic        [      NP-1:0]                  free_slot,
     // builder writes
@@ -71,6 +76,7 @@ module wc_msg_stream
   logic        [NP-1:0]               cancel;
   logic        [NP-1:0]               last_accept;
   rec_idx_t    [NP-1:0]               head_rec;
+  logic        [NP-1:0][  BEAT_W-1:0] head_beats;
   wc_tx_kind_e [NP-1:0]               head_kind;
   logic        [NP-1:0][         7:0] head_path;
   logic        [NP-1:0]               path_beat;
@@ -85,19 +91,21 @@ module wc_msg_stream
       slot_free[p] = slot_state[p][0] == SLOT_FREE || slot_state[p][1] == SLOT_FREE;
       head_rec[p] = slot_rec[p][stream_slot[p]];
       head_kind[p] = rec_kind(head_rec[p]);
+      head_beats[p] = slot_beats(head_rec[p], path_len[rec_domain(head_rec[p])]);
       head_path[p] = path_len[rec_domain(head_rec[p])];
       path_beat[p] = head_kind[p] == TXK_ANNOUNCE && beat[p] >= BEAT_W'(ANNOUNCE_SLOT_BEATS);
       inflight[p] = (arrive_valid[0] && 32'(arrive_port[0]) == p) ||
           (arrive_valid[1] && 32'(arrive_port[1]) == p) ||
           (arrive_valid[2] && 32'(arrive_port[2]) == p);
       started[p] = beat[p] != '0;
-      m_axis_tlast[p] = m_axis_tvalid[p] && beat[p] == frame_beats(head_kind[p], head_path[p]);
+      m_axis_tlast[p] = m_axis_tvalid[p] && beat[p] == head_beats[p];
       // The read must not wait on tready, which is a late input. We guess from its
       // last value and drop the beat if the guess was wrong.
       issue_ok[p] = slot_state[p][stream_slot[p]] == SLOT_READY &&
-          beat[p] < frame_beats(head_kind[p], head_path[p]) && !inflight[p] &&
+          beat[p] < head_beats[p] && !inflight[p] &&
           (!m_axis_tvalid[p] || ready_seen[p]) && (started[p] || port_up[p]);
       last_accept[p] = m_axis_tvalid[p] && m_axis_tready[p] && m_axis_tlast[p];
+      sync_tlast[p] = last_accept[p] && head_rec[p] >= rec_idx_t'(REC_ONE_STEP);
       tx_evt_valid[p] = slot_state[p][stream_slot[p]] == SLOT_SENT;
       tx_evt_kind[p] = head_kind[p];
     end
@@ -112,19 +120,21 @@ module wc_msg_stream
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      bank_re[b]   = 1'b0;
-      bank_port[b] = '0;
-      for (int i = NP - 1; i >= 0; i--) begin
-        int unsigned p;
-        p = 32'(rr_next[b]) + 32'(i);
-        if (p >= NP) p = p - NP;
-        if (issue_ok[p] && !path_beat[p] && beat[p][0] == b[0]) begin
-          bank_re[b]   = 1'b1;
-          bank_port[b] = PORT_W'(p);
+      logic [MAX_PORTS-1:0] want;
+      logic                 port_slot;
+      logic [BEAT_W-1:0]    port_beat;
+      want = '0;
+      for (int p = 0; p < NP; p++) want[p] = issue_ok[p] && !path_beat[p] && beat[p][0] == b[0];
+      {bank_re[b], bank_port[b]} = round_robin(want, rr_next[b], NP);
+      port_slot = 1'b0;
+      port_beat = '0;
+      for (int p = 0; p < NP; p++) begin
+        if (32'(bank_port[b]) == p) begin
+          port_slot = stream_slot[p];
+          port_beat = beat[p];
         end
       end
-      bank_raddr[b] = slot_base(bank_port[b], stream_slot[bank_port[b]]) +
-          BANK_ADDR_W'(beat[bank_port[b]] >> 1);
+      bank_raddr[b] = slot_base(bank_port[b], port_slot) + BANK_ADDR_W'(port_beat >> 1);
     end
   end
 
@@ -141,8 +151,14 @@ module wc_msg_stream
         path_port   = PORT_W'(p);
       end
     end
-    pt_rd_domain = rec_domain(head_rec[path_port]);
-    pt_rd_beat   = 8'(beat[path_port] - BEAT_W'(ANNOUNCE_SLOT_BEATS));
+    pt_rd_domain = '0;
+    pt_rd_beat   = '0;
+    for (int p = 0; p < NP; p++) begin
+      if (32'(path_port) == p) begin
+        pt_rd_domain = rec_domain(head_rec[p]);
+        pt_rd_beat   = 8'(beat[p] - BEAT_W'(ANNOUNCE_SLOT_BEATS));
+      end
+    end
     for (int d = 0; d < ND; d++) begin
       pt_busy[d] = 1'b0;
       for (int p = 0; p < NP; p++) begin
@@ -260,11 +276,12 @@ module wc_msg_stream
 
       if (reserve_valid) begin
         slot_state[reserve_job.port][reserve_job.slot] <= SLOT_BUILDING;
-        slot_rec[reserve_job.port][reserve_job.slot] <= rec_index(
-            reserve_job.kind, reserve_job.domain
-        );
+        slot_rec[reserve_job.port][reserve_job.slot] <= reserve_job.one_step ?
+            rec_idx_t'(REC_ONE_STEP) + rec_idx_t'(reserve_job.domain) :
+            rec_index(reserve_job.kind, reserve_job.domain);
       end
       if (commit_valid) slot_state[done_port][done_slot] <= SLOT_READY;
+      if (commit_valid && done_two_step) slot_rec[done_port][done_slot] <= done_rec;
       if (abort_valid) slot_state[done_port][done_slot] <= SLOT_FREE;
     end
   end
@@ -272,7 +289,7 @@ module wc_msg_stream
   // Outputs from the streaming slot, stable while tvalid is high
   always_comb begin
     for (int p = 0; p < NP; p++) begin
-      m_axis_tkeep[p] = m_axis_tlast[p] ? last_keep(head_kind[p], head_path[p]) : 8'hFF;
+      m_axis_tkeep[p] = m_axis_tlast[p] ? slot_last_keep(head_rec[p], head_path[p]) : 8'hFF;
       m_axis_tuser[p] = {head_kind[p], rec_domain(head_rec[p]), stream_serial[p]};
     end
   end
