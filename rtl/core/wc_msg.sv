@@ -29,7 +29,7 @@ module wc_msg
     /* verilator lint_on SYNCASYNCNET */
     input wc_regs_t     regs,
     input logic         port_up  [NP],
-    // Waiver: roles are applied by the request owners
+    // Waiver: roles of the ports beyond NP are not used
     /* verilator lint_off UNUSEDSIGNAL */
     input wc_role_vec_t port_role,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -490,6 +490,7 @@ module wc_msg
       .rst_n          (rst_n),
       .regs           (regs),
       .port_up        (up),
+      .port_role      (port_role),
       .count          (count),
       .sync_tx_valid  (sync_tx_valid),
       .sync_tx        (sync_tx),

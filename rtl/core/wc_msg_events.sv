@@ -22,18 +22,29 @@ module wc_msg_events
   logic [SRC_W-1:0] chosen;
   logic             load;
 
+  // Round robin from rr_next on, every index a loop constant
+  logic           found_high;
+  logic [SRC_W-1:0] chosen_high;
+  cnt_evt_t       chosen_evt;
+
   always_comb begin
     found  = 1'b0;
     chosen = '0;
-    for (int i = NUM_SRC - 1; i >= 0; i--) begin
-      int unsigned s;
-      s = 32'(rr_next) + 32'(i);
-      if (s >= NUM_SRC) s = s - NUM_SRC;
+    found_high = 1'b0;
+    chosen_high = '0;
+    for (int s = NUM_SRC - 1; s >= 0; s--) begin
       if (src_valid[s]) begin
         found  = 1'b1;
         chosen = SRC_W'(s);
+        if (s >= 32'(rr_next)) begin
+          found_high = 1'b1;
+          chosen_high = SRC_W'(s);
+        end
       end
     end
+    if (found_high) chosen = chosen_high;
+    chosen_evt = src_evt[0];
+    for (int s = 0; s < NUM_SRC; s++) if (32'(chosen) == s) chosen_evt = src_evt[s];
     load = found && (!cnt_valid || cnt_ready);
     src_ack = '0;
     src_ack[chosen] = load;
@@ -47,7 +58,7 @@ module wc_msg_events
     end else begin
       if (load) begin
         cnt_valid <= 1'b1;
-        cnt <= src_evt[chosen];
+        cnt <= chosen_evt;
         rr_next <= (32'(chosen) == NUM_SRC - 1) ? '0 : chosen + 1'b1;
       end else if (cnt_ready) begin
         cnt_valid <= 1'b0;

@@ -99,7 +99,9 @@ module wc_msg_pending
     /* verilator lint_on UNUSEDSIGNAL */
     logic value;
     value = 1'b0;
-    for (int p = 0; p < NP; p++) if (32'(port) == p) value = pending[p][index];
+    for (int p = 0; p < NP; p++) begin
+      for (int r = 0; r < NUM_REC; r++) if (32'(port) == p && 32'(index) == r) value = pending[p][r];
+    end
     return value;
   endfunction
 

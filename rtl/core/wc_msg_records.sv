@@ -151,7 +151,9 @@ module wc_msg_records
     stamp_general = stamp_sel.msg_type inside {MSG_ANNOUNCE, MSG_SIGNALING};
     stamp_need_rpt = 1'b0;
     for (int p = 0; p < NP; p++) begin
-      if (32'(stamp_port) == p) stamp_need_rpt = need_rpt[p][stamp_rec];
+      for (int r = 0; r < NUM_REC; r++) begin
+        if (32'(stamp_port) == p && 32'(stamp_rec) == r) stamp_need_rpt = need_rpt[p][r];
+      end
     end
     stamp_lookup = stamp_known && stamp_need_rpt;
 
@@ -197,7 +199,7 @@ module wc_msg_records
     stamp_stale = 1'b0;
     for (int p = 0; p < NP; p++) begin
       if (32'(stage_port) == p) begin
-        stage_need_rpt = need_rpt[p][stage_rec];
+        for (int r = 0; r < NUM_REC; r++) if (32'(stage_rec) == r) stage_need_rpt = need_rpt[p][r];
         stage_epoch = epoch[p];
         stage_stale = stale[p];
       end

@@ -28,6 +28,7 @@ module wc_msg_slots
     input  wc_regs_t                              regs,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [      NP-1:0]               port_up,
+    input  wc_role_vec_t                          port_role,
     input  logic     [ COUNT_W-1:0]               count,
     // The held one-step Sync request
     input  logic                                  sync_tx_valid,
@@ -129,7 +130,8 @@ module wc_msg_slots
     for (int p = 0; p < NP; p++) begin
       if (state[p] inside {OS_READ, OS_ISSUED, OS_WAIT, OS_LOAD}) loading = 1'b1;
       eligible[p] = sync_tx.port_mask[p] && port_up[p] && regs.one_step_enable[p] &&
-          !slot_busy[p] && state[p] inside {OS_IDLE, OS_SENT} && !too_late;
+          port_role[sync_tx.domain][p] == ROLE_MASTER && !slot_busy[p] &&
+          state[p] inside {OS_IDLE, OS_SENT} && !too_late;
     end
   end
 
@@ -137,33 +139,31 @@ module wc_msg_slots
   assign start_load = start ? eligible : '0;
   assign load_domain = sync_tx.domain;
 
-  // sequenceId reads, lowest port first, one in flight
+  // sequenceId reads, lowest port first, one a cycle. Read data comes in the
+  // cycle after the grant, so the one port in OS_ISSUED owns it.
   logic              read_want;
   logic [PORT_W-1:0] read_port;
-  logic              read_busy;
 
   always_comb begin
     read_want = 1'b0;
     read_port = '0;
-    read_busy = 1'b0;
     for (int p = NP - 1; p >= 0; p--) begin
       if (state[p] == OS_READ) begin
         read_want = 1'b1;
         read_port = PORT_W'(p);
       end
-      if (state[p] == OS_ISSUED) read_busy = 1'b1;
     end
     ram_op = '0;
-    ram_op.valid = read_want && !read_busy;
+    ram_op.valid = read_want;
     ram_op.addr = ctx_pd_addr(read_port, load_domain, 2'(PD_TX));
   end
 
-  // Every load starts in the cycle after the last read returns
+  // Every load starts in the cycle after the last read data arrives
   logic all_read;
   always_comb begin
     all_read = 1'b1;
     for (int p = 0; p < NP; p++) begin
-      if (state[p] inside {OS_READ, OS_ISSUED}) all_read = 1'b0;
+      if (state[p] == OS_READ || (state[p] == OS_ISSUED && !ram_rsp_valid)) all_read = 1'b0;
     end
   end
 
@@ -222,9 +222,11 @@ module wc_msg_slots
         // a load whose port went down is cleared after its answer or give-up,
         // behind the load in the shim
         OS_LOAD: clear[p] = (answered[p] && !port_up[p]) || given_up[p];
-        // withdrawn or replaced by a Sync request, or the port went down
+        // withdrawn or replaced by a Sync request, the port left the master
+        // role, or it went down; a Sync left pending is then sent two-step
         OS_FLAG:
-        clear[p] = !port_up[p] || (req_valid && req_ports[p] && req_domain == domain[p]);
+        clear[p] = !port_up[p] || (req_valid && req_ports[p] && req_domain == domain[p]) ||
+            port_role[domain[p]][p] != ROLE_MASTER;
         // abandoned by the builder, built two-step after all, or the port went down
         OS_BUILD:
         clear[p] = !port_up[p] ||
@@ -266,7 +268,7 @@ module wc_msg_slots
           OS_READ: if (ram_grant && 32'(read_port) == p) state[p] <= OS_ISSUED;
           OS_ISSUED: begin
             if (ram_rsp_valid) begin
-              state[p] <= OS_WAIT;
+              state[p] <= all_read ? OS_LOAD : OS_WAIT;
               sequence_id[p] <= ram_rdata[PD_SYNC_SEQ+:16];
             end
           end

@@ -175,6 +175,29 @@ module wc_msg_timers
   wc_tmr_kind_e [TIMERS_PER_WORD-1:0]      slot_kind;
   logic         [     CTX_ADDR_W-1:0]      sweep_addr;
 
+  // The swept port's state, selected over the ports
+  logic       sweep_up;
+  logic [7:0] sweep_log_pdelay;
+
+  // Entry of a swept word's kinds, for an index below TIMERS_PER_WORD
+  function automatic wc_tmr_kind_e kind_at(input logic [2:0] index);
+    wc_tmr_kind_e kind;
+    kind = TMR_SYNC_TX;
+    for (int i = 0; i < TIMERS_PER_WORD; i++) if (32'(index) == i) kind = slot_kind[i];
+    return kind;
+  endfunction
+
+  always_comb begin
+    sweep_up = 1'b0;
+    sweep_log_pdelay = '0;
+    for (int p = 0; p < NP; p++) begin
+      if (32'(sweep_port) == p) begin
+        sweep_up = port_up[p];
+        sweep_log_pdelay = regs.log_pdelay_interval[p];
+      end
+    end
+  end
+
   always_comb begin
     logic domain_on;
     domain_on = regs.domain_enable[sweep_domain];
@@ -198,21 +221,21 @@ module wc_msg_timers
         period_shift[0] = log_shift(ram_rdata[TW_LOG_SYNC+:8]);
         period_shift[1] = log_shift(ram_rdata[TW_LOG_ANNOUNCE+:8]);
         period_shift[2] = log_shift(ram_rdata[TW_LOG_SIGNALING+:8]);
-        running[0] = port_up[sweep_port] && domain_on && ram_rdata[TW_LOG_SYNC+:8] != LOG_DISABLED;
-        running[1] = port_up[sweep_port] && domain_on &&
+        running[0] = sweep_up && domain_on && ram_rdata[TW_LOG_SYNC+:8] != LOG_DISABLED;
+        running[1] = sweep_up && domain_on &&
             ram_rdata[TW_LOG_ANNOUNCE+:8] != LOG_DISABLED;
-        running[2] = port_up[sweep_port] && domain_on &&
+        running[2] = sweep_up && domain_on &&
             ram_rdata[TW_LOG_SIGNALING+:8] != LOG_DISABLED;
-        running[3] = port_up[sweep_port];
-        running[4] = port_up[sweep_port];
+        running[3] = sweep_up;
+        running[4] = sweep_up;
       end
       PHASE_PORT: begin
         sweep_addr = ctx_port_addr(sweep_port, 2'(PORT_TIMER));
         slot_used = 5'b00001;
         periodic = 5'b00001;
         slot_kind[0] = TMR_PDELAY_TX;
-        period_shift[0] = log_shift(regs.log_pdelay_interval[sweep_port]);
-        running[0] = port_up[sweep_port] && regs.log_pdelay_interval[sweep_port] != LOG_DISABLED;
+        period_shift[0] = log_shift(sweep_log_pdelay);
+        running[0] = sweep_up && sweep_log_pdelay != LOG_DISABLED;
       end
       default: begin
         sweep_addr = domain_timer_addr(sweep_domain);
@@ -558,7 +581,7 @@ module wc_msg_timers
         end
         S_SWEEP_FIRE: begin
           tmr_valid <= 1'b1;
-          tmr.kind <= slot_kind[fire_index];
+          tmr.kind <= kind_at(fire_index);
           tmr.stop <= 1'b0;
           tmr.domain <= (phase == PHASE_PORT) ? '0 : sweep_domain;
           tmr.port <= (phase != PHASE_DOMAIN) ? sweep_port :

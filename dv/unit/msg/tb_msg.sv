@@ -8,6 +8,12 @@ module tb_msg;
   localparam int NP = 10;
   localparam int ND = 4;
   localparam int WATCHDOG = 2_000_000;
+  // The core's 0.44 us from last FCS byte in to last tlast, less 0.07 us of
+  // receive crossing and parse and 0.1 us of prepare, at 450 MHz
+  localparam int ONE_STEP_LATENCY_LIMIT = 121;
+  // Offer to frame built for an Announce or Signaling: the job in the builder,
+  // the job waiting for it, one flag job picked ahead, and its own build
+  localparam int BMCA_WAIT_BOUND = 40;
 
   typedef logic [7:0] byte_t;
   typedef byte_t bytes_t[$];
@@ -413,6 +419,7 @@ module tb_msg;
     logic [15:0] ref_window[$];
     logic [COUNT_W-1:0] ts;
     bit dropped;
+    bit fallback;
   } exp_rpt_t;
 
   exp_rpt_t exp_rpt[int];  // key: port, kind, domain, sequenceId
@@ -632,7 +639,14 @@ module tb_msg;
           sync_seq[p][dom] = seq;
           sync_resync[p][dom] = 0;
         end
-        expect_bytes = model_frame(kind, p, dom, sync_seq[p][dom], fup0, pd0);
+        if (data[20][1]) begin
+          expect_bytes = model_frame(kind, p, dom, sync_seq[p][dom], fup0, pd0);
+          two_step_frames[p][dom]++;
+        end else begin
+          expect_bytes = model_one_step_frame(p, dom, sync_seq[p][dom]);
+          one_step_frames[p][dom]++;
+          if (os_dump != 0) dump_one_step_frame(p, data);
+        end
         matched = expect_bytes == data;
         sync_seq[p][dom]++;
         newest_refs(sync_refs[dom], sync_ref_cycles[dom], first_beat_cycle[p][$], ref_id, ref_alt);
@@ -732,6 +746,7 @@ module tb_msg;
         s.st.domain_number = data[18];
         s.st.sequence_id = seq;
         s.st.two_step = data[20][1];
+        if (kind == TXK_SYNC && !data[20][1]) shim_take(p, data, s.st);
         s.due = cyc + $urandom_range(rpt_max[p], rpt_min[p]);
         if (s.due <= last_rpt_due[p]) s.due = last_rpt_due[p] + 1;
         last_rpt_due[p] = s.due;
@@ -757,6 +772,8 @@ module tb_msg;
         e.ref_window = (kind == TXK_PDELAY_RESP) ? '{} : ref_window;
         e.ts = drop ? '0 : s.st.ts_count;
         e.dropped = drop;
+        e.fallback = !drop && kind == TXK_SYNC &&
+            (s.st.fallback || (s.st.two_step && regs.one_step_enable[p]));
         exp_rpt[rpt_key(p, kind, dom, seq)] = e;
         if (kind == TXK_SYNC && drop) dropped_sync[p][dom]++;
       end
@@ -846,6 +863,11 @@ module tb_msg;
              ));
       end else begin
         if (exp_rpt[key].dropped != rpt.dropped) fail("report dropped flag differs");
+        if (exp_rpt[key].fallback != rpt.fallback) begin
+          fail($sformatf("report of port %0d kind %0d seq %0d: fallback %0d, expected %0d", rpt.port,
+                         rpt.kind, rpt.sequence_id, rpt.fallback, exp_rpt[key].fallback));
+        end
+        if (rpt.fallback) fallback_routed[rpt.port]++;
         if (!rpt.dropped && exp_rpt[key].ts != rpt.tx_ts.count) fail("report timestamp differs");
         if (exp_rpt[key].ref_id != rpt.ref_id && exp_rpt[key].ref_alt != rpt.ref_id &&
             !(rpt.ref_id inside {exp_rpt[key].ref_window})) begin
@@ -2011,6 +2033,749 @@ module tb_msg;
     check_tx_counts();
   endtask
 
+  // ------------------------------------------------------------------
+  // One-step slots: a model of each transmit shim's slot and handshake
+  // ------------------------------------------------------------------
+  int one_step_frames[NP][ND];
+  int two_step_frames[NP][ND];
+  int fallback_routed[NP];
+  // domain words 0 and 2 as wc_sync writes them for one-step Syncs
+  logic [CTX_DATA_W-1:0] domain_word0[ND];
+  logic [CTX_DATA_W-1:0] domain_word2[ND];
+  // an Ethernet dump of the one-step frames for tshark
+  int os_dump = 0;
+  bit verbose = 0;
+  int os_dumped = 0;
+  string os_dump_path;
+
+  bit shim_tx_down[NP];  // transmit half in reset: a load in flight is flushed
+  int shim_answer_min[NP], shim_answer_max[NP];
+  bit shim_inflight[NP];
+  int shim_countdown[NP];
+  bit shim_clearing[NP];
+  bit shim_clear_pending[NP];
+  bit shim_loaded[NP];
+  bit shim_busy[NP];
+  int shim_release[NP];
+  wc_onestep_slot_t shim_held[NP];  // the slot data seen at the start of a load
+  wc_onestep_slot_t shim_slot[NP];  // the slot the shim holds
+  bit shim_ready_now[NP];
+  bit shim_valid_seen[NP];
+  int shim_loads[NP], shim_clears[NP], shim_takes[NP], shim_fallbacks[NP];
+  int shim_cleared_loaded[NP];  // clears that dropped a slot no frame took
+  longint load_rise[NP];  // cycle slot_valid last rose
+  bit slot_valid_q[NP];
+  longint slot_ready_cycle[NP];
+  int slot_clear_pulses[NP];
+
+  initial begin
+    for (int p = 0; p < NP; p++) begin
+      shim_tx_down[p] = 0;
+      shim_answer_min[p] = 6;
+      shim_answer_max[p] = 14;
+      shim_inflight[p] = 0;
+      shim_clearing[p] = 0;
+      shim_clear_pending[p] = 0;
+      shim_loaded[p] = 0;
+      shim_busy[p] = 0;
+      shim_release[p] = 0;
+      shim_ready_now[p] = 0;
+      shim_loads[p] = 0;
+      shim_clears[p] = 0;
+      shim_takes[p] = 0;
+      shim_fallbacks[p] = 0;
+      shim_cleared_loaded[p] = 0;
+      slot_valid_q[p] = 0;
+      load_rise[p] = -1;
+      slot_ready_cycle[p] = -1;
+      slot_clear_pulses[p] = 0;
+      fallback_routed[p] = 0;
+      for (int d = 0; d < ND; d++) begin
+        one_step_frames[p][d] = 0;
+        two_step_frames[p][d] = 0;
+      end
+    end
+    for (int d = 0; d < ND; d++) begin
+      domain_word0[d] = '0;
+      domain_word2[d] = '0;
+    end
+  end
+
+  // A slot released by a frame or a clear is seen as slot_busy low four
+  // cycles later, as the toggle crosses back
+  always @(negedge clk) begin
+    for (int p = 0; p < NP; p++) begin
+      slot_ready[p] = shim_ready_now[p];
+      slot_busy[p]  = shim_busy[p];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NP; p++) begin
+      shim_ready_now[p] <= 0;
+      if (rst_n && slot_valid[p] && !slot_valid_q[p]) load_rise[p] = cyc;
+      slot_valid_q[p] <= rst_n && slot_valid[p];
+      if (rst_n && slot_clear[p]) begin
+        slot_clear_pulses[p]++;
+        shim_clear_pending[p] = 1;
+      end
+      if (shim_release[p] > 0) begin
+        shim_release[p]--;
+        if (shim_release[p] == 0) shim_busy[p] <= 0;
+      end
+      if (shim_tx_down[p]) begin
+        shim_inflight[p] = 0;
+        shim_clearing[p] = 0;
+        shim_clear_pending[p] = 0;
+        shim_loaded[p] = 0;
+        shim_busy[p] <= 0;
+        shim_release[p] = 0;
+      end else if (shim_inflight[p]) begin
+        // the core must hold every bit of the slot until it is answered
+        if (slot[p] !== shim_held[p]) fail($sformatf("port %0d: slot changed during its load", p));
+        shim_countdown[p]--;
+        if (shim_countdown[p] == 0) begin
+          shim_inflight[p] = 0;
+          if (shim_clearing[p]) begin
+            shim_clearing[p] = 0;
+            if (shim_loaded[p]) shim_cleared_loaded[p]++;
+            if (shim_loaded[p] || shim_busy[p]) shim_release[p] = 4;
+            shim_loaded[p] = 0;
+          end else begin
+            shim_ready_now[p] <= 1;
+            slot_ready_cycle[p] = cyc;
+            shim_loaded[p] = 1;
+            shim_slot[p] = shim_held[p];
+            shim_loads[p]++;
+            if (slot_valid[p]) shim_busy[p] <= 1;
+          end
+        end
+      end else if (shim_clear_pending[p]) begin
+        shim_clear_pending[p] = 0;
+        shim_clearing[p] = 1;
+        shim_inflight[p] = 1;
+        shim_countdown[p] = $urandom_range(shim_answer_max[p], shim_answer_min[p]);
+        shim_held[p] = slot[p];
+        shim_clears[p]++;
+      end else if (rst_n && slot_valid[p] && !shim_busy[p]) begin
+        if (shim_loaded[p]) fail($sformatf("port %0d: load over a slot no frame has taken", p));
+        shim_inflight[p] = 1;
+        shim_countdown[p] = $urandom_range(shim_answer_max[p], shim_answer_min[p]);
+        shim_held[p] = slot[p];
+      end
+    end
+  end
+
+  // A one-step Sync passing the shim takes its slot whatever the outcome
+  task automatic shim_take(input int p, input bytes_t data, inout wc_tx_stamp_t st);
+    logic [15:0] seq;
+    seq = {data[44], data[45]};
+    if (shim_loaded[p] && shim_slot[p].domain_number == data[18]) begin
+      st.one_step_done = 1;
+      shim_takes[p]++;
+      if (shim_slot[p].sequence_id != seq) begin
+        st.one_step_done = 0;
+        fail($sformatf("port %0d: one-step Sync %0d took a slot loaded for %0d", p, seq,
+                       shim_slot[p].sequence_id));
+      end
+    end else begin
+      st.two_step = 1;
+      st.fallback = 1;
+      shim_fallbacks[p]++;
+      if (verbose) $display("%0d: port %0d: shim fallback of Sync %0d, loaded %0d", cyc, p, seq, shim_loaded[p]);
+    end
+    if (shim_loaded[p]) shim_release[p] = 4;
+    shim_loaded[p] = 0;
+  endtask
+
+  // The one-step Sync of the transmit specification
+  function automatic bytes_t model_one_step_frame(input int port, input int dom,
+                                                  input logic [15:0] seq);
+    bytes_t q;
+    push(q, 48'h0180_C200_000E, 6);
+    push(q, MAC_BASE + 48'(port), 6);
+    push(q, 16'h88F7, 2);
+    q.push_back(8'h10);
+    q.push_back(8'h12);
+    push(q, 16'd76, 2);
+    q.push_back(regs.domain_number[dom]);
+    q.push_back(8'd0);
+    push(q, 16'h0008, 2);
+    push(q, 0, 8);
+    push(q, 0, 4);
+    push(q, CLOCK_ID, 8);
+    push(q, 16'(port + 1), 2);
+    push(q, seq, 2);
+    q.push_back(8'd0);
+    q.push_back(log_sync[port][dom]);
+    push(q, domain_word0[dom][223:144], 10);
+    push(q, 16'h0003, 2);
+    push(q, 16'd28, 2);
+    push(q, 24'h0080C2, 3);
+    push(q, 24'h000001, 3);
+    push(q, domain_word2[dom][95:64], 4);
+    push(q, domain_word0[dom][15:0], 2);
+    push(q, domain_word0[dom][111:16], 12);
+    push(q, domain_word0[dom][143:112], 4);
+    return q;
+  endfunction
+
+  task automatic dump_one_step_frame(input int p, input bytes_t data);
+    string hex;
+    string line;
+    hex = "";
+    foreach (data[i]) hex = {hex, $sformatf("%02x", data[i])};
+    $fdisplay(os_dump, "frame %0d %0d 0 %0d %s00000000", os_dumped, cyc * 2000, p, hex);
+    line = $sformatf("expect %0d ptp.v2.messagetype=0 ptp.v2.messagelength=76", os_dumped);
+    line = {line, $sformatf(" ptp.v2.flags.twostep=0 ptp.v2.domainnumber=%0d", data[18])};
+    line = {line, $sformatf(" ptp.v2.sequenceid=%0d ptp.v2.correction.ns=0", {data[44], data[45]})};
+    line = {line, $sformatf(" ptp.v2.sdr.origintimestamp.seconds=%0d",
+                            {data[48], data[49], data[50], data[51], data[52], data[53]})};
+    line = {line, $sformatf(" ptp.v2.sdr.origintimestamp.nanoseconds=%0d",
+                            {data[54], data[55], data[56], data[57]})};
+    line = {line, " ptp.as.fu.tlvType=3 ptp.as.fu.lengthField=28 ptp.as.fu.organizationId=32962"};
+    line = {line, " ptp.as.fu.organizationSubType=1"};
+    line = {line, $sformatf(" ptp.as.fu.cumulativeScaledRateOffset=%0d",
+                            $signed({data[68], data[69], data[70], data[71]}))};
+    line = {line, $sformatf(" ptp.as.fu.gmTimeBaseIndicator=%0d", {data[72], data[73]})};
+    line = {line, $sformatf(" ptp.as.fu.scaledLastGmFreqChange=%0d",
+                            $signed({data[86], data[87], data[88], data[89]}))};
+    $fdisplay(os_dump, "%s", line);
+    os_dumped++;
+  endtask
+
+  // Domain words of a one-step Sync, with the upstream sequenceId the
+  // request's ref_id
+  task automatic load_one_step_words(input int dom, input logic [15:0] upstream);
+    logic [CTX_DATA_W-1:0] back;
+    domain_word0[dom] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                         $urandom};
+    domain_word0[dom][175:144] = $urandom_range(999_999_999);
+    domain_word0[dom][239:224] = upstream;
+    gm_fields[dom] = domain_word0[dom][143:0];
+    domain_word2[dom] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                         $urandom};
+    ctx_access(1, ctx_domain_addr(DOMAIN_W'(dom), 2'd0), domain_word0[dom], back);
+    ctx_access(1, ctx_domain_addr(DOMAIN_W'(dom), 2'd2), domain_word2[dom], back);
+  endtask
+
+  function automatic wc_tx_req_t one_step_req(input logic [NP-1:0] mask, input int dom,
+                                              input logic [15:0] ref_id, input int lead);
+    wc_tx_req_t r;
+    wc_tx_body_onestep_t b;
+    r = '0;
+    r.port_mask = MAX_PORTS'(mask);
+    r.domain = DOMAIN_W'(dom);
+    r.kind = TXK_SYNC;
+    r.ref_id = ref_id;
+    b = '0;
+    b.prepared = {$urandom, $urandom};
+    b.step = $urandom_range(20'hFFFFF);
+    b.one_step = 1;
+    b.ref_count = lclk_count + COUNT_W'(lead);
+    b.lane_term = $urandom_range(18'h3FFFF);
+    r.body = TX_BODY_W'(b);
+    return r;
+  endfunction
+
+  // A one-step request held until taken; the slots seen at each load are
+  // checked against the request and the port's next Sync sequenceId
+  longint os_taken_cycle;
+  longint os_offered_cycle;
+
+  task automatic one_step_request(input wc_tx_req_t r);
+    wc_tx_body_onestep_t b;
+    b = wc_tx_body_onestep_t'(r.body);
+    wait (!sync_busy);
+    sync_busy = 1;
+    @(negedge clk);
+    for (int p = 0; p < NP; p++) load_rise[p] = -1;
+    sync_tx = r;
+    sync_tx_valid = 1;
+    os_offered_cycle = cyc;
+    sync_refs[r.domain].push_back(r.ref_id);
+    sync_ref_cycles[r.domain].push_back(cyc);
+    forever begin
+      #0.5;
+      if (sync_tx_ready) break;
+      for (int p = 0; p < NP; p++) begin
+        if (slot_valid[p]) begin
+          wc_onestep_slot_t want;
+          want = '0;
+          want.domain = r.domain;
+          want.domain_number = regs.domain_number[r.domain];
+          want.sequence_id = sync_resync[p][r.domain] ? slot[p].sequence_id : sync_seq[p][r.domain];
+          want.prepared = b.prepared;
+          want.step = b.step;
+          want.ref_count = b.ref_count;
+          want.lane_term = b.lane_term;
+          want.latency = regs.egress_latency[p];
+          if (slot[p] !== want) begin
+            fail($sformatf("port %0d: slot %h, expected %h", p, slot[p], want));
+          end
+        end
+      end
+      @(negedge clk);
+      if (cyc - os_offered_cycle > 5000) begin
+        fail("one-step request never taken");
+        break;
+      end
+    end
+    os_taken_cycle = cyc;
+    @(negedge clk);
+    sync_tx_valid = 0;
+    sync_busy = 0;
+    // every load of the request started in the same cycle
+    begin
+      longint first;
+      first = -1;
+      for (int p = 0; p < NP; p++) begin
+        if (load_rise[p] >= 0) begin
+          if (first < 0) first = load_rise[p];
+          else if (load_rise[p] != first) fail($sformatf("port %0d: load started apart", p));
+        end
+      end
+    end
+  endtask
+
+  task automatic one_step_setup();
+    regs.one_step_enable = '1;
+    for (int p = 0; p < NP; p++) begin
+      regs.egress_latency[p] = $urandom;
+      for (int d = 0; d < ND; d++) port_role[d][p] = ROLE_MASTER;
+    end
+    void'($system("mkdir -p build/msg"));
+    os_dump_path = $sformatf("build/msg/%s_%0d.txt", test_name, $urandom);
+    os_dump = $fopen(os_dump_path, "w");
+    if (os_dump == 0) fail({"cannot open ", os_dump_path});
+  endtask
+
+  task automatic one_step_tshark();
+    $fclose(os_dump);
+    os_dump = 0;
+    if (os_dumped == 0) fail("no one-step frame to decode");
+    else if ($system({"python3 dv/model/check_pcap.py ", os_dump_path}) != 0)
+      fail({"tshark's decode of the one-step Syncs failed: ", os_dump_path});
+  endtask
+
+  task automatic expect_modes(input string what, input int dom, input logic [NP-1:0] one,
+                              input logic [NP-1:0] two, input int one_before[NP],
+                              input int two_before[NP]);
+    for (int p = 0; p < NP; p++) begin
+      expect_count($sformatf("%s: one-step Syncs on port %0d", what, p),
+                   one_step_frames[p][dom] - one_before[p], one[p]);
+      expect_count($sformatf("%s: two-step Syncs on port %0d", what, p),
+                   two_step_frames[p][dom] - two_before[p], two[p]);
+    end
+  endtask
+
+  task automatic snapshot(input int dom, output int one[NP], output int two[NP]);
+    for (int p = 0; p < NP; p++) begin
+      one[p] = one_step_frames[p][dom];
+      two[p] = two_step_frames[p][dom];
+    end
+  endtask
+
+  // Every load released once: by the frame that took it or by one clear
+  task automatic check_slots_released();
+    wait_cycles(100);
+    for (int p = 0; p < NP; p++) begin
+      if (shim_loaded[p] || shim_busy[p] || shim_inflight[p])
+        fail($sformatf("port %0d: slot still held at the end", p));
+      expect_count($sformatf("port %0d: loads released by a frame or a clear", p),
+                   shim_takes[p] + shim_cleared_loaded[p], shim_loads[p]);
+    end
+  endtask
+
+  // Loads to several ports at once with different sequenceIds, frames decoded
+  // by tshark, reports routed without fallback, and the Follow_Up guard
+  task automatic test_onestep();
+    int one[NP], two[NP];
+    one_step_setup();
+    // the ports reach different sequenceIds
+    for (int p = 0; p < NP; p++) begin
+      for (int i = 0; i < p; i++) send_sync(NP'(1 << p), 1, 16'(i));
+    end
+    drain();
+    for (int p = 0; p < NP; p++) fallback_routed[p] = 0;
+    for (int round = 0; round < 12; round++) begin
+      int dom;
+      logic [NP-1:0] mask;
+      wc_tx_req_t r;
+      dom = round % ND;
+      mask = (round < 4) ? NP'(10'h3FE) : NP'($urandom) | NP'(1);
+      for (int p = 0; p < NP; p++) begin
+        shim_answer_min[p] = 2 + $urandom_range(4);
+        shim_answer_max[p] = shim_answer_min[p] + $urandom_range(12);
+        ready_pct[p] = (round < 4) ? 100 : 50 + $urandom_range(50);
+      end
+      load_one_step_words(dom, 16'(16'h4000 + round));
+      snapshot(dom, one, two);
+      r = one_step_req(mask, dom, 16'(16'h4000 + round), 300);
+      one_step_request(r);
+      for (int p = 0; p < NP; p++) begin
+        if (mask[p] && os_taken_cycle < slot_ready_cycle[p])
+          fail($sformatf("request taken before port %0d answered", p));
+      end
+      drain();
+      expect_modes("one-step round", dom, mask, '0, one, two);
+      // a Follow_Up for a Sync that went out one-step is refused
+      if (round == 0) begin
+        int refused;
+        refused = irq_refused;
+        send_fup(3, dom, random_fup(reported_seq[3][dom]), 0);
+        drain();
+        expect_count("Follow_Up of a one-step Sync refused", irq_refused - refused, 1);
+      end
+    end
+    for (int p = 0; p < NP; p++) expect_count($sformatf("fallbacks of port %0d", p),
+                                              fallback_routed[p], 0);
+    check_slots_released();
+    check_tx_counts();
+    one_step_tshark();
+  endtask
+
+  // Each cause of a Sync sent two-step at once; its report comes back with
+  // fallback set, and the Follow_Up guard takes its Follow_Up
+  task automatic test_onestep_refuse();
+    int one[NP], two[NP];
+    wc_tx_req_t r;
+    int dom;
+    one_step_setup();
+    dom = 2;
+    load_one_step_words(dom, 16'h0100);
+
+    // one_step_enable clear on port 2, port 3 down, port 5 not a master port
+    regs.one_step_enable[2] = 0;
+    set_port_up(3, 0);
+    port_role[dom][5] = ROLE_SLAVE;
+    snapshot(dom, one, two);
+    r = one_step_req(NP'(10'h3FF), dom, 16'h0100, 300);
+    one_step_request(r);
+    drain();
+    expect_modes("refusals", dom, NP'(10'h3D3), NP'(10'h024), one, two);
+    expect_count("fallback reports, port 2 (one-step off)", fallback_routed[2], 0);
+    expect_count("fallback reports, port 5 (not master)", fallback_routed[5], 1);
+    set_port_up(3, 1);
+    regs.one_step_enable[2] = 1;
+    port_role[dom][5] = ROLE_MASTER;
+
+    // the Follow_Up of a Sync sent two-step at once passes the guard
+    begin
+      int refused;
+      refused = irq_refused;
+      send_fup(5, dom, random_fup(reported_seq[5][dom]), 1);
+      drain();
+      expect_count("Follow_Up of a two-step Sync refused", irq_refused - refused, 0);
+    end
+
+    // too late: every port sent two-step at once
+    load_one_step_words(dom, 16'h0101);
+    snapshot(dom, one, two);
+    r = one_step_req(NP'(10'h3FF), dom, 16'h0101, 10);
+    one_step_request(r);
+    drain();
+    expect_modes("too late", dom, '0, NP'(10'h3FF), one, two);
+    r = one_step_req(NP'(10'h3FF), dom, 16'h0102, -40);
+    load_one_step_words(dom, 16'h0102);
+    snapshot(dom, one, two);
+    one_step_request(r);
+    drain();
+    expect_modes("reference passed", dom, '0, NP'(10'h3FF), one, two);
+
+    // slot_busy: port 4's slot holds domain 1 behind a stalled MAC, so
+    // domain 2 goes two-step there
+    ready_pct[4] = 0;
+    load_one_step_words(1, 16'h0200);
+    one_step_request(one_step_req(NP'(1 << 4), 1, 16'h0200, 300));
+    wait_cycles(30);
+    if (!slot_busy[4]) fail("port 4: slot not busy after its load");
+    load_one_step_words(dom, 16'h0103);
+    snapshot(dom, one, two);
+    one_step_request(one_step_req(NP'(10'h3FF), dom, 16'h0103, 300));
+    wait_cycles(50);
+    ready_pct[4] = 100;
+    drain();
+    expect_modes("slot busy", dom, NP'(10'h3EF), NP'(10'h010), one, two);
+    expect_count("one-step Sync of domain 1 on port 4", one_step_frames[4][1], 1);
+    check_slots_released();
+    check_tx_counts();
+    one_step_tshark();
+  endtask
+
+  // A load flushed by a transmit-half reset, and one given up at link down:
+  // the request is still taken, no port holds it, and the next Sync loads
+  task automatic test_onestep_flush();
+    int one[NP], two[NP];
+    int dom;
+    one_step_setup();
+    dom = 0;
+    for (int p = 0; p < NP; p++) begin
+      shim_answer_min[p] = 10;
+      shim_answer_max[p] = 14;
+    end
+    load_one_step_words(dom, 16'h0300);
+    snapshot(dom, one, two);
+    fork
+      one_step_request(one_step_req(NP'(10'h3FF), dom, 16'h0300, 60));
+      begin
+        wait (slot_valid[6] === 1'b1);
+        @(negedge clk);
+        // port 6: transmit half in reset, the handshake is flushed
+        shim_tx_down[6] = 1;
+        set_port_up(6, 0);
+        // port 7: link down, the shim still answers
+        set_port_up(7, 0);
+      end
+    join
+    if (os_taken_cycle - os_offered_cycle > 200)
+      fail($sformatf("request held %0d cycles", os_taken_cycle - os_offered_cycle));
+    wait_cycles(20);
+    if (slot_clear_pulses[6] != 1) fail("port 6: no slot_clear for its flushed load");
+    if (slot_clear_pulses[7] != 1) fail("port 7: no slot_clear for its given-up load");
+    drain();
+    expect_modes("flushed and given up", dom, NP'(10'h33F), '0, one, two);
+    shim_tx_down[6] = 0;
+    wait_cycles(20);
+    set_port_up(6, 1);
+    set_port_up(7, 1);
+    wait_cycles(100);
+    load_one_step_words(dom, 16'h0301);
+    snapshot(dom, one, two);
+    one_step_request(one_step_req(NP'(10'h3FF), dom, 16'h0301, 300));
+    drain();
+    expect_modes("next Sync", dom, NP'(10'h3FF), '0, one, two);
+    // the given-up load of port 7 was cleared behind it in the shim
+    expect_count("port 7 slot dropped by the clear", shim_cleared_loaded[7], 1);
+    check_tx_counts();
+  endtask
+
+  // slot_clear on withdrawal, replacement, abandonment, a dropped completion
+  // and link down, each with the MAC stalled so the Sync waits after its load
+  task automatic stall_port(input int p);
+    ready_pct[p] = 0;
+    // two frames hold both buffer slots
+    send_sync(NP'(1 << p), 3, 16'h0E00);
+    send_sync(NP'(1 << p), 0, 16'h0E01);
+    wait_cycles(40);
+  endtask
+
+  task automatic test_onestep_clear();
+    int one[NP], two[NP];
+    int clears;
+    one_step_setup();
+    regs.one_step_enable = NP'(10'h004);
+
+    // withdrawal by cancel
+    stall_port(2);
+    load_one_step_words(1, 16'h0500);
+    one_step_request(one_step_req(NP'(1 << 2), 1, 16'h0500, 300));
+    wait_cycles(10);
+    clears = slot_clear_pulses[2];
+    cancel_sync(NP'(1 << 2), 1);
+    wait_cycles(5);
+    expect_count("slot_clear at withdrawal", slot_clear_pulses[2] - clears, 1);
+    ready_pct[2] = 100;
+    drain();
+    expect_count("withdrawn one-step Sync sent", one_step_frames[2][1], 0);
+
+    // replacement by a newer Sync of the domain
+    stall_port(2);
+    one_step_request(one_step_req(NP'(1 << 2), 1, 16'h0501, 300));
+    wait_cycles(10);
+    clears = slot_clear_pulses[2];
+    send_sync(NP'(1 << 2), 1, 16'h0502);
+    wait_cycles(5);
+    expect_count("slot_clear at replacement", slot_clear_pulses[2] - clears, 1);
+    ready_pct[2] = 100;
+    drain();
+    expect_count("replaced one-step Sync sent", one_step_frames[2][1], 0);
+
+    // abandoned: built two-step because domain word 0 moved on after the load
+    stall_port(2);
+    load_one_step_words(1, 16'h0503);
+    snapshot(1, one, two);
+    one_step_request(one_step_req(NP'(1 << 2), 1, 16'h0503, 300));
+    load_one_step_words(1, 16'h0504);
+    clears = slot_clear_pulses[2];
+    ready_pct[2] = 100;
+    drain();
+    expect_count("slot_clear when built two-step", slot_clear_pulses[2] - clears, 1);
+    expect_modes("built two-step", 1, '0, NP'(1 << 2), one, two);
+
+    // abandoned at link down while picked
+    stall_port(2);
+    load_one_step_words(1, 16'h0505);
+    one_step_request(one_step_req(NP'(1 << 2), 1, 16'h0505, 300));
+    wait_cycles(10);
+    clears = slot_clear_pulses[2];
+    set_port_up(2, 0);
+    wait_cycles(5);
+    expect_count("slot_clear at link down", slot_clear_pulses[2] - clears, 1);
+    ready_pct[2] = 100;
+    wait_cycles(50);
+    set_port_up(2, 1);
+    drain();
+
+    // a dropped completion: the frame never reached the shim
+    drop_pct[2] = 100;
+    load_one_step_words(1, 16'h0506);
+    snapshot(1, one, two);
+    clears = slot_clear_pulses[2];
+    one_step_request(one_step_req(NP'(1 << 2), 1, 16'h0506, 300));
+    drain();
+    drop_pct[2] = 0;
+    expect_count("slot_clear at a dropped completion", slot_clear_pulses[2] - clears, 1);
+    expect_modes("dropped", 1, NP'(1 << 2), '0, one, two);
+
+    // the next Sync on the port goes one-step
+    load_one_step_words(1, 16'h0507);
+    snapshot(1, one, two);
+    one_step_request(one_step_req(NP'(1 << 2), 1, 16'h0507, 300));
+    drain();
+    expect_modes("after the clears", 1, NP'(1 << 2), '0, one, two);
+    check_slots_released();
+    check_tx_counts();
+  endtask
+
+  // A shim fallback: its report is routed with fallback set, the guard records
+  // it, and its Follow_Up goes out
+  task automatic test_onestep_fallback();
+    int one[NP], two[NP];
+    int refused;
+    one_step_setup();
+    load_one_step_words(0, 16'h0600);
+    // the frame passes the shim before its slot: the shim falls back
+    for (int p = 0; p < NP; p++) begin
+      shim_answer_min[p] = 3;
+      shim_answer_max[p] = 6;
+    end
+    fork
+      one_step_request(one_step_req(NP'(10'h006), 0, 16'h0600, 300));
+      begin
+        wait (slot_ready[1] === 1'b1);
+        @(posedge clk);
+        #0.1;
+        shim_loaded[1] = 0;  // lost, as at a core reset of the shim
+      end
+    join
+    drain();
+    expect_count("shim fallbacks on port 1", shim_fallbacks[1], 1);
+    expect_count("fallback reports on port 1", fallback_routed[1], 1);
+    expect_count("fallback reports on port 2", fallback_routed[2], 0);
+    refused = irq_refused;
+    send_fup(1, 0, random_fup(reported_seq[1][0]), 1);
+    send_fup(2, 0, random_fup(reported_seq[2][0]), 0);
+    drain();
+    expect_count("Follow_Ups refused", irq_refused - refused, 1);
+    check_tx_counts();
+  endtask
+
+  // Announce and Signaling wait a bounded time under full flag load
+  int bmca_wait_worst;
+
+  task automatic test_bmca_load();
+    bit stop;
+    int sent;
+    longint waits[$];
+    stop = 0;
+    sent = 0;
+    load_gm_fields();
+    for (int p = 0; p < NP; p++) begin
+      ready_pct[p] = 100;
+      cpl_min[p] = 1;
+      cpl_max[p] = 4;
+      rpt_min[p] = 1;
+      rpt_max[p] = 4;
+    end
+    rpt_ready_pct = 100;
+    cnt_ready_pct = 100;
+    fork
+      // Syncs of every domain to every port, back to back
+      begin
+        int n;
+        n = 0;
+        while (!stop) begin
+          send_sync(NP'(10'h3FF), n % ND, 16'(n));
+          n++;
+        end
+      end
+      // Pdelay on every port
+      begin
+        int n;
+        n = 0;
+        while (!stop) begin
+          send_pdelay(TXK_PDELAY_RESP, n % NP, 16'(n), random_pdelay(16'(n)));
+          n++;
+        end
+      end
+      begin
+        for (int i = 0; i < 60; i++) begin
+          longint offered;
+          wc_tx_kind_e k;
+          int p;
+          k = $urandom_range(1) ? TXK_ANNOUNCE : TXK_SIGNALING;
+          p = $urandom_range(NP - 1);
+          while (!bmca_tx_room[p]) @(negedge clk);
+          offered = cyc + 1;
+          bmca_request(k, p, $urandom_range(ND - 1), 16'(i), random_announce(), 1);
+          waits.push_back(cyc - offered);
+          sent++;
+          wait_cycles($urandom_range(20));
+        end
+        stop = 1;
+      end
+    join
+    drain(40000);
+    bmca_wait_worst = 0;
+    foreach (waits[i]) if (waits[i] > bmca_wait_worst) bmca_wait_worst = int'(waits[i]);
+    $display("Announce and Signaling under full flag load: %0d requests, longest wait %0d cycles",
+             sent, bmca_wait_worst);
+    // offer to built: one flag job ahead at most, then its own build
+    if (bmca_wait_worst > BMCA_WAIT_BOUND)
+      fail($sformatf("an Announce or Signaling waited %0d cycles, over %0d", bmca_wait_worst,
+                     BMCA_WAIT_BOUND));
+    expect_count("Announce and Signaling frames sent", bmca_sent, sent);
+    check_tx_counts();
+  endtask
+
+  // Request to the last tlast for nine one-step ports, with the shims
+  // answering in their handshake times
+  task automatic test_onestep_latency();
+    int worst;
+    one_step_setup();
+    worst = 0;
+    for (int p = 0; p < NP; p++) begin
+      // two to three transmit cycles and two to three core cycles
+      shim_answer_min[p] = (p < 8) ? 10 : 8;
+      shim_answer_max[p] = (p < 8) ? 14 : 12;
+    end
+    for (int rep = 0; rep < 8; rep++) begin
+      int dom;
+      longint finish;
+      dom = rep % ND;
+      load_one_step_words(dom, 16'(16'h0700 + rep));
+      for (int p = 1; p < NP; p++) last_tlast_cycle[p] = 0;
+      one_step_request(one_step_req(NP'(10'h3FE), dom, 16'(16'h0700 + rep), 100));
+      wait_cycles(300);
+      finish = 0;
+      for (int p = 1; p < NP; p++) begin
+        if (last_tlast_cycle[p] < os_offered_cycle) fail($sformatf("port %0d sent no Sync", p));
+        if (last_tlast_cycle[p] > finish) finish = last_tlast_cycle[p];
+        if (one_step_frames[p][dom] == 0) fail($sformatf("port %0d: no one-step Sync", p));
+      end
+      $display("one-step: request to last tlast on nine ports: %0d cycles (%0d ns at 450 MHz)",
+               finish - os_offered_cycle, (finish - os_offered_cycle) * 20 / 9);
+      if (finish - os_offered_cycle > worst) worst = int'(finish - os_offered_cycle);
+      drain();
+    end
+    if (worst > ONE_STEP_LATENCY_LIMIT)
+      fail($sformatf("one-step relay takes %0d cycles, over %0d", worst, ONE_STEP_LATENCY_LIMIT));
+    $display("one-step worst case: %0d cycles of %0d", worst, ONE_STEP_LATENCY_LIMIT);
+    check_slots_released();
+    check_tx_counts();
+  endtask
+
   // An Announce in a slot keeps its path, so pt_busy covers it to tlast
   always @(posedge clk) begin
     for (int p = 0; p < NP; p++) begin
@@ -2023,6 +2788,7 @@ module tb_msg;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "frames";
+    verbose = $test$plusargs("verbose");
     reset_dut();
     case (test_name)
       "frames": test_frames();
@@ -2037,6 +2803,13 @@ module tb_msg;
       "latency": test_latency();
       "bmca": test_bmca();
       "bmca_stall": test_bmca_stall();
+      "bmca_load": test_bmca_load();
+      "onestep": test_onestep();
+      "onestep_refuse": test_onestep_refuse();
+      "onestep_flush": test_onestep_flush();
+      "onestep_clear": test_onestep_clear();
+      "onestep_fallback": test_onestep_fallback();
+      "onestep_latency": test_onestep_latency();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     wait_cycles(20);
