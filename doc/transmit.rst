@@ -16,8 +16,9 @@ and completion are both back, the frame holds an awaiting-completion record.
 
 The unit is split into ``wc_msg_pending`` (requests, flags, scheduler),
 ``wc_msg_builder``, ``wc_msg_stream`` (frame buffer and streams),
-``wc_msg_records``, ``wc_msg_timers``, ``wc_msg_ctx`` (context RAM arbiter)
-and ``wc_msg_events`` (counter events), under the wrapper ``wc_msg``.
+``wc_msg_records``, ``wc_msg_slots`` (one-step slot loading),
+``wc_msg_timers``, ``wc_msg_ctx`` (context RAM arbiter) and ``wc_msg_events``
+(counter events), under the wrapper ``wc_msg``.
 
 Requests
 --------
@@ -43,6 +44,12 @@ the unit interfaces, and a request is taken in the cycle where ready is high.
      - ``port_mask``
      - clears the Sync flags of the domain on the masked ports
      - as above
+   * - ``wc_sync``, ``TXK_SYNC``, one-step body
+     - every port of ``port_mask``
+     - loads the slots of the ports that can take one, sets the Sync flag of
+       every other port of the mask that is up, and replaces the domain's
+       Sync ref_id (see One-step Sync)
+     - once every load has answered or been given up
    * - ``wc_sync``, ``TXK_FOLLOW_UP``
      - lowest set bit of ``port_mask``
      - writes ``body`` and ``ref_id`` to port-domain word 1, sets the flag
@@ -57,10 +64,11 @@ the unit interfaces, and a request is taken in the cycle where ready is high.
      - when the write is granted
    * - ``wc_bmca``, ``TXK_ANNOUNCE``, ``TXK_SIGNALING``
      - lowest set bit
-     - becomes a job when the scheduler has no flag to pick on any port and its
-       port has a free slot and no flag of its own; the builder reads its body
-       and ``ref_id`` (the sequenceId) in place. A request whose port has both
-       slots busy is handed back at once (``bmca_tx_retry``)
+     - becomes a job when its port has a free slot and either no flag can be
+       picked or one flag job has been picked since it arrived (see
+       Scheduling); the builder reads its body and ``ref_id`` (the
+       sequenceId) in place. A request whose port has both slots busy is
+       handed back at once (``bmca_tx_retry``)
      - when its frame is built or abandoned, or in the cycle it arrives if it is
        handed back
    * - any other kind
@@ -70,8 +78,7 @@ the unit interfaces, and a request is taken in the cycle where ready is high.
 
 A Follow_Up, Pdelay, Announce or Signaling request for a port that is down is
 refused with reason ``RSN_LINK_DOWN``. ``wc_bmca`` has one request at a time,
-so Announce and Signaling need no pending flags, and they come after every
-flag in the service order below. No request is taken during the 256
+so Announce and Signaling need no pending flags. No request is taken during the 256
 cycles after reset in which the context RAM is written with its reset values.
 
 Because ``wc_bmca`` has only one request out, a request that waited for a port
@@ -128,12 +135,26 @@ job. Within a port the flags are served in this order:
 #. Pdelay_Resp
 #. Sync of domain 0, 1, 2, 3
 #. Pdelay_Req
-#. the ``wc_bmca`` request (Announce or Signaling)
 
 A flag whose record is not free stays set and is skipped, so a kind and domain
 is never sent twice on a port before its previous frame is released. The pick
 clears the flag, reserves the slot and takes the record. Frames of a port leave
 in the order they were picked.
+
+The ``wc_bmca`` request (Announce or Signaling) takes turns with the flags.
+While it waits with its port up and a slot free there, it is picked whenever
+no flag can be picked, and also at the first pick after a flag job has been
+picked in its presence. Its port's flags are not picked meanwhile, so the
+free slot stays free for it. At most one flag job is therefore picked ahead
+of it after it arrives, besides the job already waiting for the builder. Its
+frame is then built within 64 cycles (142 ns) of the offer however many flags
+wait on the ports. That is three builder jobs of at most seven steps, its own
+five-step build, up to four cycles of RAM arbitration at each of three job
+starts, and the sequenceId reads of two one-step loads. Under full flag
+load (Syncs of four domains to all ten ports back to back, Pdelay_Resp on
+every port) the ``msg_bmca_load`` unit test measured at most 24 cycles from
+offer to ``bmca_tx_ready``. Before this turn the request waited for a cycle
+with no flag on any port, which steady flag traffic never gives.
 
 Frames
 ------
@@ -265,7 +286,7 @@ multi-byte field is big-endian.
 In byte 14 the Pdelay messages carry majorSdoId 2 when ``regs.cmlds_enable``
 is set and 1 otherwise (0x22, 0x23, 0x2A or 0x12, 0x13, 0x1A). The flags value
 0x0008 is ptpTimescale and 0x0200 is twoStepFlag. A Sync is sent two-step
-unless it was requested one-step (see One-step Sync).
+unless its slot was loaded (see One-step Sync).
 The controlField values are those of IEEE 1588 for compatibility (Sync 0,
 Follow_Up 2, all others 5).
 
@@ -425,34 +446,118 @@ waits for them between beats.
 One-step Sync
 -------------
 
-This section specifies the one-step Sync in ``wc_msg``. It is not built yet:
-today a request with ``one_step`` set is handled as a two-step Sync request
-for its port, so ``regs.one_step_enable`` must stay clear.
+A one-step Sync carries its correctionField from the transmit shim's one-step
+slot, so the slot must be loaded before the frame reaches the shim. ``wc_sync``
+prepares each one-step Sync of a domain once, whatever the number of one-step
+master ports, and offers one request on ``sync_tx``: ``TXK_SYNC`` with every
+one-step master port of the Sync in ``port_mask``, the upstream sequenceId as
+``ref_id``, and a ``wc_tx_body_onestep_t`` body with ``one_step`` set. The body
+holds the terms that every port shares: ``prepared`` (the correction of a frame
+stamped at ``ref_count`` in lane 0, egress latency excluded), ``step``,
+``ref_count`` and ``lane_term``. The request stays on ``sync_tx`` until
+``sync_tx_ready``, and it is the one source register of all the slots it feeds.
 
-A one-step Sync request comes from a prepare in ``wc_sync``. It is a
-``TXK_SYNC`` request with one port in ``port_mask`` and a
-``wc_tx_body_onestep_t`` body with ``one_step`` set. It sets or replaces only
-the Sync flag of its own port and domain and withdraws nothing on other ports.
-When the request reaches the head of ``sync_tx``, the Sync is sent two-step at
-once (the flag is set without a slot load) if any of these holds:
+``wc_msg_slots`` loads the slots. A port of the mask that can take a slot has
+its next Sync sequenceId read from port-domain word 0, one read a cycle, lowest
+port first. In the cycle after the last read data arrives, ``slot_valid``
+rises on every one of these ports together. Each port's Sync flag is set,
+marked one-step, in the cycle its ``slot_ready`` is seen, so its frame is built
+and streamed as soon as its own slot has answered and a frame-buffer slot is
+free, without waiting for slower ports. The request is taken once every load
+has answered or been given up. Other ports of the mask are sent two-step at
+once: their flags are set unmarked when the loads start. A one-step request
+withdraws nothing outside its mask, because ``wc_sync`` sends the two-step
+master ports of the same Sync their own two-step request.
 
-- ``regs.one_step_enable[m]`` is clear or the port is down;
-- ``slot_busy[m]`` is high, because the shim holds a one-step Sync of another
-  domain or of an earlier Sync;
-- ``(ref_count - count) mod 2^20`` is below 16 or at least 2^19, so the slot
-  would not reach the shim before ``count`` passes ``ref_count``. ``count`` is
-  the cycle count of ``wc_lclk``, an input that ``wc_msg`` gains with this
-  feature.
+.. list-table:: A port of the mask is sent two-step at once when
+   :header-rows: 1
 
-Otherwise the slot is loaded first. ``wc_msg`` reads the port-domain word 0
-for the next Sync sequenceId, then offers ``slot_valid[m]`` with ``slot`` =
-``{domain, regs.domain_number[domain], sequenceId, prepared, step, ref_count,
-lane_term}`` taken from the held request, and takes the request in the cycle
-``slot_ready[m]`` is seen. Only then is the flag set, marked one-step, so a
-one-step frame is built and streamed only after its slot is loaded. Slots are
-loaded one port at a time, and the request held on ``sync_tx`` is the one
-source register. While a load is under way the Sync flag of that port and
-domain is not picked, so the sequenceId loaded is the one the frame gets.
+   * - Condition
+     - Reason
+   * - ``regs.one_step_enable[m]`` is clear
+     - one-step transmit is off for the port
+   * - ``port_up[m]`` is low
+     - no flag is set either, as for any request
+   * - ``port_role[domain][m]`` is not ``ROLE_MASTER``
+     - the port left the master role after ``wc_sync`` raised the request
+   * - ``slot_busy[m]`` is high, or the port still holds a one-step Sync that
+       has not reached its ``tlast``
+     - the shim holds the slot of another domain or of an earlier Sync
+   * - ``(ref_count - count) mod 2^20`` is below 16 or at least 2^19
+     - the reference count is too close or already passed
+
+``count`` is the binary cycle count of ``wc_lclk``. The loads start only when
+no Sync of the request's domain is picked, waiting for the builder or being
+built, so the sequenceId read for a port is the one its frame is built with.
+
+.. list-table:: Slot of port ``m``
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``domain``, ``domain_number``
+     - the request's domain and ``regs.domain_number`` of that domain
+   * - ``sequence_id``
+     - port ``m``'s next Sync sequenceId, held in ``wc_msg_slots``
+   * - ``prepared``, ``step``, ``ref_count``, ``lane_term``
+     - the request's body
+   * - ``latency``
+     - ``regs.egress_latency[m]``
+
+Every bit is held until ``slot_ready[m]``. The body is held by the request
+itself, and ``wc_csr`` ignores a write of a port's egress latency while its
+one-step transmit is on. The shim adds ``latency`` to ``prepared`` unscaled by
+the rate ratio, which leaves an error of the latency times the rate offset
+(``L x (rateRatio - 1)``): 20 ps for 100 ns of latency at 200 ppm, and below
+0.2 ns for any latency under 1 us. The reference model applies the exact form.
+
+A load that cannot answer must not hold the request. When ``port_up[m]``
+falls during a load, because of a link down or a reset of either port half,
+the load is given up once ``count`` is 16 or more past ``ref_count``. A
+transmit half that is still up has answered by then, and one in reset has
+flushed the handshake. Either way the port gets no flag and its slot is
+cleared, behind the load in the shim. With the lead of 64 counts that
+``wc_sync`` gives ``ref_count``, a load to a port that goes down holds the
+request at most about 80 cycles.
+
+For example, a request to ports 1 to 9 with the context RAM free reads nine
+words, one a cycle, raises all nine ``slot_valid`` 12 cycles after it is
+offered, and is taken 25 to 27 cycles after it is offered, once the slowest
+shim has answered. Each port's frame is picked as soon as its own shim
+answers.
+
+Records and clears
+~~~~~~~~~~~~~~~~~~
+
+Each port keeps a record of its one-step Sync from the start of its load to
+the frame's report or completion, so a port holds at most one one-step Sync.
+``slot_clear[m]`` is a one-cycle pulse that drops a slot no frame has taken,
+given exactly once for a record whose Sync will never reach the shim:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record state
+     - ``slot_clear`` when
+   * - loading
+     - the port went down and the load has answered or been given up
+   * - answered, flag pending
+     - a Sync request of the domain sets or clears the port's Sync flag
+       (replacement, withdrawal, ``cancel``), the port leaves the master
+       role, or the port goes down
+   * - picked, up to the frame's ``tlast``
+     - the builder abandons the frame, builds it two-step (below), or the port
+       goes down
+   * - sent, until its report or completion
+     - a ``dropped`` completion of the Sync, or the port goes down
+
+A Sync whose flag is left pending when the port leaves the master role is sent
+two-step. A grandmaster change reaches ``wc_msg`` as a withdrawal or a newer
+Sync request from ``wc_sync``. A frame already picked is never withdrawn, and
+it leaves with the correction it was prepared with.
+
+Frame
+~~~~~
 
 The one-step frame differs from the two-step Sync as follows. Everything else
 is as in the Frames tables.
@@ -471,42 +576,63 @@ is as in the Frames tables.
      - 0x0008 (twoStepFlag clear)
    * - 22-29
      - correctionField
-     - 0, the value of a two-step Sync. The shim writes the corrected value, and
-       a fallback leaves 0.
+     - 0; the shim writes the corrected value
    * - 48-57
      - originTimestamp
-     - domain word 0, bits 223:144 (the upstream origin)
-   * - 58-89
-     - Follow_Up information TLV
-     - as in the Follow_Up, with cumulativeScaledRateOffset from domain word 2,
-       bits 95:64
+     - domain word 0, bits 223:144
+   * - 58-67
+     - tlvType, lengthField, organizationId, organizationSubType
+     - 0x0003, 28, 00-80-C2, 00-00-01
+   * - 68-71
+     - cumulativeScaledRateOffset
+     - domain word 2, bits 95:64
+   * - 72-89
+     - gmTimeBaseIndicator, lastGmPhaseChange, scaledLastGmFreqChange
+     - domain word 0, bits 15:0, 111:16, 143:112
    * -
      - frame, beats, last ``tkeep``
      - 90 bytes, 12 beats, 0x03
 
-The builder reads the origin and the TLV from domain word 0 and ``r`` from
-domain word 2 after the request was taken, so a later pairing of the domain
-may have rewritten them. It compares the upstream sequenceId in domain word 0
-(bits 239:224) with the request's ``ref_id`` and, when they differ, builds
-the frame two-step, pulses ``slot_clear[m]`` and routes its report with
-``fallback`` set.
+``wc_sync`` writes domain word 0 at the pairing of a relayed Sync, or before the
+request of an originated one (the domain time at ``ref_count`` as
+originTimestamp, with zero TLV fields), and the upstream sequenceId or the
+origination's ``ref_id`` in bits 239:224. The builder compares those bits with
+the domain's Sync ref_id before it writes the flags. When they differ, a newer
+Sync of the domain has been paired since the prepare, and the frame is built as
+the two-step Sync of the Frames tables, its slot is cleared and its report
+comes back with ``fallback`` set.
 
-These offsets agree with Wireshark's PTP dissector (``packet-ptp.c``): for an
-802.1AS Sync with twoStepFlag clear it decodes the originTimestamp at PTP
-offset 34 and, when messageLength is 76 or more, the Follow_Up information TLV
-at offset 44 (IEEE 802.1AS-2020, 11.4.3). With twoStepFlag set, as after a
-fallback, it shows the ten origin bytes as reserved and skips the TLV.
+The frame takes six builder steps: the ref word, domain word 0 twice, domain
+word 2, and the read-modify-write of port-domain word 0 that advances the Sync
+sequenceId.
 
-The report of a Sync requested one-step is routed with ``fallback`` set when
-the frame left two-step, because the shim fell back or because it was sent
-two-step at once. The Follow_Up guard is unchanged: it is recorded only by a
-report with ``two_step`` set, so it accepts the Follow_Up of a fallback Sync
-and refuses one for a Sync that went out one-step.
+These offsets follow the PTP dissector of Wireshark (``packet-ptp.c``): the
+originTimestamp at PTP offset 34 (seconds) and 40 (nanoseconds), and for an
+802.1AS Sync with twoStepFlag clear and a messageLength of 76 the Follow_Up
+information TLV at 44, with its fields at TLV offsets 0, 2, 4, 7, 10, 14, 16
+and 28. The ``msg_onestep`` unit test decodes every one-step frame it sends
+with tshark and compares each of these fields.
 
-``slot_clear[m]`` is pulsed for one cycle on a ``dropped`` completion of a
-Sync whose slot was loaded, and at the falling edge of ``port_up[m]``. A port
-holds at most one one-step Sync in flight, from its slot load until its report
-or its ``dropped`` completion.
+Reports
+~~~~~~~
+
+A Sync report from a port with ``regs.one_step_enable`` set and ``two_step``
+set is routed to ``wc_sync`` with ``fallback`` set: the frame left two-step,
+because the shim fell back or because it was sent two-step at once. ``wc_sync``
+then sends that port's Follow_Up with the residence from the reported egress
+timestamp. The Follow_Up guard is recorded only by a report with ``two_step``
+set, so it takes the Follow_Up of such a Sync and refuses one for a Sync that
+went out one-step. A port whose one-step transmit is off reports as before.
+
+Latency
+~~~~~~~
+
+With nine one-step master ports, the MAC always ready and the shims answering
+in ten to fourteen cycles, the ``msg_onestep_latency`` unit test measured 109
+to 116 cycles (257 ns at most) from the request to the last ``tlast``. The
+core's share from the last FCS byte in to the last ``tlast`` is 0.44 us, of
+which the receive crossing and parse take about 0.07 us and the prepare about
+0.1 us, which leaves 121 cycles here.
 
 Streams and tags
 ----------------
@@ -598,7 +724,7 @@ domainNumber for Sync and Follow_Up, and 0 for the Pdelay types. The report
 matches when that record is waiting for a report and its sequenceId equals the
 report's. A matched report of a Sync, Pdelay_Req or Pdelay_Resp is routed as
 ``wc_tx_rpt_t`` (port, domain, kind, sequenceId, ref_id, ``tx_ts`` from the
-report's count and lane, ``fallback``) on ``sync_rpt_*`` for Sync and on
+report's count and lane, ``fallback`` as in One-step Sync) on ``sync_rpt_*`` for Sync and on
 ``pdelay_rpt_*`` for the two Pdelay kinds. Follow_Up and
 Pdelay_Resp_Follow_Up reports only complete their record. Announce and
 Signaling have no record, since they need no timestamp: their reports are
@@ -808,8 +934,9 @@ words sit at 224 + d. Fields not listed are zero.
 
 The arbiter grants one access a cycle, in this order: the write of a
 read-modify-write (always the cycle after its read), the builder in mid-frame,
-the sweep after its wait, then the builder starting a frame and ``wc_sync``'s
-context port taking turns, report matching, requests, and the timer sequencer.
+the sweep after its wait, the sequenceId reads of a one-step load, then the
+builder starting a frame and ``wc_sync``'s context port taking turns, report
+matching, requests, and the timer sequencer.
 Among requests, the write of a buffered Sync ref_id comes last.
 A read that keeps the next cycle for its write is held back when the builder
 needs that cycle. ``ctx_ready`` is the grant, and read data follows one cycle

@@ -11,9 +11,9 @@ module tb_msg;
   // The core's 0.44 us from last FCS byte in to last tlast, less 0.07 us of
   // receive crossing and parse and 0.1 us of prepare, at 450 MHz
   localparam int ONE_STEP_LATENCY_LIMIT = 121;
-  // Offer to frame built for an Announce or Signaling: the job in the builder,
-  // the job waiting for it, one flag job picked ahead, and its own build
-  localparam int BMCA_WAIT_BOUND = 40;
+  // Offer to frame built for an Announce or Signaling, as the transmit
+  // specification bounds it
+  localparam int BMCA_WAIT_BOUND = 64;
 
   typedef logic [7:0] byte_t;
   typedef byte_t bytes_t[$];
@@ -2764,6 +2764,8 @@ module tb_msg;
         if (last_tlast_cycle[p] > finish) finish = last_tlast_cycle[p];
         if (one_step_frames[p][dom] == 0) fail($sformatf("port %0d: no one-step Sync", p));
       end
+      $display("one-step: loads start %0d cycles after the request, taken after %0d",
+               load_rise[1] - os_offered_cycle, os_taken_cycle - os_offered_cycle);
       $display("one-step: request to last tlast on nine ports: %0d cycles (%0d ns at 450 MHz)",
                finish - os_offered_cycle, (finish - os_offered_cycle) * 20 / 9);
       if (finish - os_offered_cycle > worst) worst = int'(finish - os_offered_cycle);
