@@ -628,11 +628,11 @@ Latency
 ~~~~~~~
 
 With nine one-step master ports, the MAC always ready and the shims answering
-in ten to fourteen cycles, the ``msg_onestep_latency`` unit test measured 109
-to 116 cycles (257 ns at most) from the request to the last ``tlast``. The
-core's share from the last FCS byte in to the last ``tlast`` is 0.44 us, of
-which the receive crossing and parse take about 0.07 us and the prepare about
-0.1 us, which leaves 121 cycles here.
+in ten to fourteen cycles, the ``msg_latency`` unit test (``make test``)
+measured 109 to 116 cycles (257 ns at most) from the request to the last
+``tlast``. The core's share from the last FCS byte in to the last ``tlast`` is
+0.44 us, of which the receive crossing and parse take about 0.07 us and the
+prepare about 0.1 us, which leaves 121 cycles here.
 
 Streams and tags
 ----------------

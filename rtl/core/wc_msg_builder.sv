@@ -585,6 +585,14 @@ module wc_msg_builder
   end
 
 `ifndef SYNTHESIS
+  a_port_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (active || job_valid) |-> 32'(current.port) < NP);
+
+  a_word_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_we[0] |-> 32'(plan.even_word) < 12) and (bank_we[1] |-> 32'(plan.odd_word) < 12));
+
   a_mid_frame_granted :
   assert property (@(posedge clk) disable iff (!rst_n) active && ram_op.valid |-> ram_grant);
 

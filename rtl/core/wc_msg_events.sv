@@ -67,6 +67,9 @@ module wc_msg_events
   end
 
 `ifndef SYNTHESIS
+  a_chosen_index :
+  assert property (@(posedge clk) disable iff (!rst_n) found |-> 32'(chosen) < NUM_SRC);
+
   a_cnt_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       cnt_valid && !cnt_ready |=> cnt_valid && $stable(

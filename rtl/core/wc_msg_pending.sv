@@ -182,11 +182,15 @@ module wc_msg_pending
     // a ref_id of another domain still waiting for its write holds a request
     sync_ref_room = sync_tx.cancel || !sync_ref_valid || sync_ref_domain == sync_tx.domain;
     // A one-step Sync is applied when its loads start, which waits while a
-    // Sync of its domain is picked or being built, so that each sequenceId
-    // read for a slot is the one its frame is built with
-    sync_domain_busy = (flag_pick && pick_job.kind == TXK_SYNC && pick_job.domain == sync_tx.domain) ||
-        (job_valid && job.kind == TXK_SYNC && job.domain == sync_tx.domain) ||
-        (build_active && build_job.kind == TXK_SYNC && build_job.domain == sync_tx.domain);
+    // Sync of its domain for a port of its mask is picked or being built, so
+    // that each sequenceId read for a slot is the one its frame is built with
+    sync_domain_busy =
+        (flag_pick && pick_job.kind == TXK_SYNC && pick_job.domain == sync_tx.domain &&
+         bit_at(NP'(sync_tx.port_mask), pick_job.port)) ||
+        (job_valid && job.kind == TXK_SYNC && job.domain == sync_tx.domain &&
+         bit_at(NP'(sync_tx.port_mask), job.port)) ||
+        (build_active && build_job.kind == TXK_SYNC && build_job.domain == sync_tx.domain &&
+         bit_at(NP'(sync_tx.port_mask), build_job.port));
     os_start_ok = sync_tx_valid && init_done && sync_one_step &&
         (sync_event & sync_evt_valid) == '0 && sync_ref_room && !sync_domain_busy;
     if (sync_one_step) begin
@@ -543,6 +547,17 @@ module wc_msg_pending
       bmca_tx_valid && !bmca_tx_ready |=> bmca_tx_valid && $stable(
       bmca_tx
   ));
+
+  a_pick_port_index :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> 32'(pick_job.port) < NP);
+
+  a_job_port_index :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> 32'(job.port) < NP);
+
+  a_request_port_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sync_tx_valid |-> 32'(sync_port) < NP) and (pdelay_tx_valid |-> 32'(pdelay_port) < NP) and
+      (bmca_tx_valid |-> 32'(bmca_port) < NP));
 
   a_bmca_done_picked :
   assert property (@(posedge clk) disable iff (!rst_n) bmca_done |-> bmca_picked);

@@ -430,6 +430,10 @@ module wc_msg_records
   a_drop_alone :
   assert property (@(posedge clk) disable iff (!rst_n) (drop & (need_rpt | need_cpl)) == '0);
 
+  a_port_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stamp_found |-> 32'(stamp_port) < NP) and (stage_valid |-> 32'(stage_port) < NP));
+
   a_stage_has_data :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> ram_rsp_valid);
 

@@ -330,6 +330,11 @@ module wc_msg_stream
         m_axis_tvalid[p] |-> slot_state[p][stream_slot[p]] == SLOT_READY);
   end
 
+  a_port_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_re[0] |-> 32'(bank_port[0]) < NP) and (bank_re[1] |-> 32'(bank_port[1]) < NP) and
+      (pt_rd_valid |-> 32'(path_port) < NP));
+
   a_reserve_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       reserve_valid |-> slot_state[reserve_job.port][reserve_job.slot] == SLOT_FREE);

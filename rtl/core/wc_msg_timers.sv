@@ -601,6 +601,13 @@ module wc_msg_timers
   end
 
 `ifndef SYNTHESIS
+  a_sweep_port_index :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(sweep_port) < NP);
+
+  a_kind_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_state == S_SWEEP_FIRE |-> 32'(fire_index) < TIMERS_PER_WORD);
+
   a_read_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_state inside {S_CFG_ANSWER, S_SET_INTERVAL, S_SWEEP_EVAL} |-> ram_rsp_valid);

@@ -1913,6 +1913,7 @@ module tb_msg;
     if (worst > 135) fail($sformatf("relay build and stream takes %0d cycles, over 135", worst));
     $display("DR-5 worst case: %0d cycles of the core's 135", worst);
     check_tx_counts();
+    test_onestep_latency();
   endtask
 
   // Announce and Signaling frames with paths of 0 to 128 entries, mixed with
@@ -2811,7 +2812,6 @@ module tb_msg;
       "onestep_flush": test_onestep_flush();
       "onestep_clear": test_onestep_clear();
       "onestep_fallback": test_onestep_fallback();
-      "onestep_latency": test_onestep_latency();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     wait_cycles(20);
