@@ -513,12 +513,12 @@ the rate ratio, which leaves an error of the latency times the rate offset
 
 A load that cannot answer must not hold the request. When ``port_up[m]``
 falls during a load, because of a link down or a reset of either port half,
-the load is given up once ``count`` is 16 or more past ``ref_count``. A
-transmit half that is still up has answered by then, and one in reset has
-flushed the handshake. Either way the port gets no flag and its slot is
-cleared, behind the load in the shim. With the lead of 64 counts that
-``wc_sync`` gives ``ref_count``, a load to a port that goes down holds the
-request at most about 80 cycles.
+the load is given up 31 cycles after the loads started. A shim whose transmit
+half is still up has answered by then, so the slot data it copies never
+changes under it, and one in reset has flushed the handshake. Either way the
+port gets no flag and its slot is cleared, behind the load in the shim. A
+port that goes down therefore holds the request at most 32 cycles after the
+loads start.
 
 For example, a request to ports 1 to 9 with the context RAM free reads nine
 words, one a cycle, raises all nine ``slot_valid`` 12 cycles after it is

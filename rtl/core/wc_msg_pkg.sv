@@ -213,10 +213,10 @@ package wc_msg_pkg;
 
   // One-step slot loading: a request is sent two-step at once unless its
   // ref_count lies at least ONE_STEP_MIN_LEAD counts ahead, and a load whose
-  // port went down is given up once the count is ONE_STEP_GIVE_UP past
-  // ref_count, when a transmit half that is up has answered
+  // port went down is given up 2^LOAD_AGE_W - 1 cycles after the loads start,
+  // when a shim whose transmit half is up has answered
   localparam logic [COUNT_W-1:0] ONE_STEP_MIN_LEAD = COUNT_W'(16);
-  localparam logic [COUNT_W-1:0] ONE_STEP_GIVE_UP = COUNT_W'(16);
+  localparam int unsigned LOAD_AGE_W = 5;
 
   // Domain word 0 and 2 fields of a one-step Sync (written by wc_sync)
   localparam int unsigned DW0_ORIGIN = 144;

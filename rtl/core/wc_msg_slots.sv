@@ -122,8 +122,12 @@ module wc_msg_slots
       body.one_step;
   assign lead = body.ref_count - count;
   assign too_late = lead < ONE_STEP_MIN_LEAD || lead[COUNT_W-1];
-  // The count is ONE_STEP_GIVE_UP or more past ref_count
-  assign given_up_time = !lead[COUNT_W-1] ? 1'b0 : (COUNT_W'(0) - lead) >= ONE_STEP_GIVE_UP;
+  // A load whose port went down is given up once a shim whose transmit half
+  // is up would have answered, so no handshake is left running on data that
+  // changes when the request is taken
+  logic [LOAD_AGE_W-1:0] load_age;
+  logic                  loads_starting;
+  assign given_up_time = load_age == '1;
 
   always_comb begin
     loading = 1'b0;
@@ -162,9 +166,12 @@ module wc_msg_slots
   logic all_read;
   always_comb begin
     all_read = 1'b1;
+    loads_starting = 1'b0;
     for (int p = 0; p < NP; p++) begin
       if (state[p] == OS_READ || (state[p] == OS_ISSUED && !ram_rsp_valid)) all_read = 1'b0;
+      if (state[p] inside {OS_ISSUED, OS_WAIT}) loads_starting = 1'b1;
     end
+    loads_starting = loads_starting && all_read;
   end
 
   // Loads answered or given up, and the request taken once none is left
@@ -237,6 +244,12 @@ module wc_msg_slots
       endcase
       slot_clear[p] = clear[p];
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_age <= '0;
+    else if (loads_starting) load_age <= '0;
+    else if (load_age != '1) load_age <= load_age + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

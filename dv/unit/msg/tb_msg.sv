@@ -2529,8 +2529,10 @@ module tb_msg;
         set_port_up(7, 0);
       end
     join
-    if (os_taken_cycle - os_offered_cycle > 200)
-      fail($sformatf("request held %0d cycles", os_taken_cycle - os_offered_cycle));
+    // no port holds the request past the give-up, 31 cycles after the loads start
+    if (os_taken_cycle - load_rise[1] > 33)
+      fail($sformatf("request held %0d cycles after the loads started",
+                     os_taken_cycle - load_rise[1]));
     wait_cycles(20);
     if (slot_clear_pulses[6] != 1) fail("port 6: no slot_clear for its flushed load");
     if (slot_clear_pulses[7] != 1) fail("port 7: no slot_clear for its given-up load");
