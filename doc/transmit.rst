@@ -480,9 +480,10 @@ master ports of the same Sync their own two-step request.
      - no flag is set either, as for any request
    * - ``port_role[domain][m]`` is not ``ROLE_MASTER``
      - the port left the master role after ``wc_sync`` raised the request
-   * - ``slot_busy[m]`` is high, or the port still holds a one-step Sync that
-       has not reached its ``tlast``
-     - the shim holds the slot of another domain or of an earlier Sync
+   * - ``slot_busy[m]`` is high, or the port's previous one-step Sync has not
+       had its report or completion
+     - the shim holds the slot of another domain or of an earlier Sync, and a
+       port holds one one-step Sync at a time
    * - ``(ref_count - count) mod 2^20`` is below 16 or at least 2^19
      - the reference count is too close or already passed
 
@@ -513,12 +514,13 @@ the rate ratio, which leaves an error of the latency times the rate offset
 
 A load that cannot answer must not hold the request. When ``port_up[m]``
 falls during a load, because of a link down or a reset of either port half,
-the load is given up 31 cycles after the loads started. A shim whose transmit
-half is still up has answered by then, so the slot data it copies never
-changes under it, and one in reset has flushed the handshake. Either way the
-port gets no flag and its slot is cleared, behind the load in the shim. A
-port that goes down therefore holds the request at most 32 cycles after the
-loads start.
+the load is given up at once: ``slot_valid[m]`` falls, the port gets no flag,
+and ``slot_clear[m]`` is pulsed, which the shim carries out behind a load
+still in flight. The request is then held until 31 cycles after the loads
+started. A shim whose transmit half is still up has answered by then, so the
+slot data it copies never changes under it, and one in reset has flushed the
+handshake. A given-up port is not loaded again for the same request, even if
+it comes back up meanwhile.
 
 For example, a request to ports 1 to 9 with the context RAM free reads nine
 words, one a cycle, raises all nine ``slot_valid`` 12 cycles after it is
@@ -540,7 +542,7 @@ given exactly once for a record whose Sync will never reach the shim:
    * - Record state
      - ``slot_clear`` when
    * - loading
-     - the port went down and the load has answered or been given up
+     - the port goes down (the load is given up)
    * - answered, flag pending
      - a Sync request of the domain sets or clears the port's Sync flag
        (replacement, withdrawal, ``cancel``), the port leaves the master

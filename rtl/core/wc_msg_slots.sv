@@ -116,26 +116,27 @@ module wc_msg_slots
   logic [COUNT_W-1:0] lead;
   logic                 too_late;
   logic [NP-1:0]        eligible;
-  logic                 given_up_time;
+  logic                 holding;
 
   assign one_step_request = sync_tx_valid && sync_tx.kind == TXK_SYNC && !sync_tx.cancel &&
       body.one_step;
   assign lead = body.ref_count - count;
   assign too_late = lead < ONE_STEP_MIN_LEAD || lead[COUNT_W-1];
-  // A load whose port went down is given up once a shim whose transmit half
-  // is up would have answered, so no handshake is left running on data that
-  // changes when the request is taken
+  // A load whose port goes down is given up at once, but the request is
+  // then held until a shim whose transmit half is up would have answered,
+  // so no handshake is left running on data that changes at the take
   logic [LOAD_AGE_W-1:0] load_age;
   logic                  loads_starting;
-  assign given_up_time = load_age == '1;
+  logic                  gave_up;
+  assign holding = gave_up;
 
   always_comb begin
-    loading = 1'b0;
+    loading = holding;
     for (int p = 0; p < NP; p++) begin
       if (state[p] inside {OS_READ, OS_ISSUED, OS_WAIT, OS_LOAD}) loading = 1'b1;
       eligible[p] = sync_tx.port_mask[p] && port_up[p] && regs.one_step_enable[p] &&
           port_role[sync_tx.domain][p] == ROLE_MASTER && !slot_busy[p] &&
-          state[p] inside {OS_IDLE, OS_SENT} && !too_late;
+          state[p] == OS_IDLE && !too_late;
     end
   end
 
@@ -183,12 +184,13 @@ module wc_msg_slots
       take = 1'b1;
       for (int p = 0; p < NP; p++) begin
         answered[p] = state[p] == OS_LOAD && slot_ready[p];
-        given_up[p] = state[p] == OS_LOAD && !slot_ready[p] && !port_up[p] && given_up_time;
+        given_up[p] = state[p] == OS_LOAD && !slot_ready[p] && !port_up[p];
         if (state[p] inside {OS_READ, OS_ISSUED, OS_WAIT} ||
             (state[p] == OS_LOAD && !answered[p] && !given_up[p])) begin
           take = 1'b0;
         end
       end
+      if ((holding && load_age != '1) || given_up != '0) take = 1'b0;
     end else begin
       answered = '0;
       given_up = '0;
@@ -247,9 +249,15 @@ module wc_msg_slots
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) load_age <= '0;
-    else if (loads_starting) load_age <= '0;
-    else if (load_age != '1) load_age <= load_age + 1'b1;
+    if (!rst_n) begin
+      load_age <= '0;
+      gave_up  <= 1'b0;
+    end else begin
+      if (loads_starting) load_age <= '0;
+      else if (load_age != '1) load_age <= load_age + 1'b1;
+      if (given_up != '0) gave_up <= 1'b1;
+      else if (take) gave_up <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -265,17 +273,18 @@ module wc_msg_slots
       /* verilator lint_on UNUSEDSIGNAL */
         tag = wc_tag_t'(cpl_tag[p]);
         unique case (state[p])
-          OS_IDLE, OS_SENT: begin
+          OS_IDLE: begin
             if (start_load[p]) begin
               state[p]  <= OS_READ;
               domain[p] <= load_domain;
-            end else if (state[p] == OS_SENT) begin
-              // its report, a completion or a clear ends it
-              if (clear[p] || (cpl_valid[p] && tag.kind == TXK_SYNC && tag.domain == domain[p]) ||
-                  (sync_rpt_valid && sync_rpt_ready && 32'(rpt.port) == p &&
-                   rpt.kind == TXK_SYNC && rpt.domain == domain[p])) begin
-                state[p] <= OS_IDLE;
-              end
+            end
+          end
+          // its report, a completion or a clear ends it
+          OS_SENT: begin
+            if (clear[p] || (cpl_valid[p] && tag.kind == TXK_SYNC && tag.domain == domain[p]) ||
+                (sync_rpt_valid && sync_rpt_ready && 32'(rpt.port) == p &&
+                 rpt.kind == TXK_SYNC && rpt.domain == domain[p])) begin
+              state[p] <= OS_IDLE;
             end
           end
           OS_READ: if (ram_grant && 32'(read_port) == p) state[p] <= OS_ISSUED;
@@ -342,9 +351,10 @@ module wc_msg_slots
     assert property (@(posedge clk) disable iff (!rst_n)
         state[p] == OS_LOAD && !slot_ready[p] |=> $stable(slot[p]) || state[p] != OS_LOAD);
 
+    // a given-up load may still be answered, while the port is down
     a_answer_in_load :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slot_ready[p] |-> state[p] == OS_LOAD);
+        slot_ready[p] |-> state[p] == OS_LOAD || !port_up[p] || $past(!port_up[p]) || gave_up);
   end
 `endif
 
