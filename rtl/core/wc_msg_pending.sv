@@ -182,11 +182,11 @@ module wc_msg_pending
     // a ref_id of another domain still waiting for its write holds a request
     sync_ref_room = sync_tx.cancel || !sync_ref_valid || sync_ref_domain == sync_tx.domain;
     // A one-step Sync is applied when its loads start, which waits while a
-    // Sync of its domain for a port of its mask is picked or being built, so
-    // that each sequenceId read for a slot is the one its frame is built with
+    // Sync of its domain for a port of its mask waits for the builder or is
+    // being built, so that each sequenceId read for a slot is the one its
+    // frame is built with. Such Syncs are not picked while it waits (see the
+    // scheduler).
     sync_domain_busy =
-        (flag_pick && pick_job.kind == TXK_SYNC && pick_job.domain == sync_tx.domain &&
-         bit_at(NP'(sync_tx.port_mask), pick_job.port)) ||
         (job_valid && job.kind == TXK_SYNC && job.domain == sync_tx.domain &&
          bit_at(NP'(sync_tx.port_mask), job.port)) ||
         (build_active && build_job.kind == TXK_SYNC && build_job.domain == sync_tx.domain &&
@@ -359,6 +359,12 @@ module wc_msg_pending
   always_comb begin
     for (int p = 0; p < NP; p++) begin
       candidate[p] = pending[p] & record_free[p];
+      // Syncs of a one-step request's domain wait on the ports of its mask,
+      // but for a one-step Sync whose slot has answered
+      if (sync_tx_valid && sync_one_step && sync_tx.port_mask[p] &&
+          !(os_one_step[p] && os_one_step_domain[p] == sync_tx.domain)) begin
+        candidate[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(sync_tx.domain)] = 1'b0;
+      end
       eligible[p] = port_up[p] && slot_free[p] && candidate[p] != '0 &&
           !(bmca_wait && 32'(bmca_port) == p);
       choice[p] = SERVICE_ORDER[0];

@@ -77,8 +77,10 @@ module wc_msg_stream
   logic        [NP-1:0]               last_accept;
   rec_idx_t    [NP-1:0]               head_rec;
   logic        [NP-1:0][  BEAT_W-1:0] head_beats;
+  rec_idx_t    [NP-1:0]               out_rec;
+  logic        [NP-1:0][  BEAT_W-1:0] out_beats;
+  logic        [NP-1:0][         7:0] out_path;
   wc_tx_kind_e [NP-1:0]               head_kind;
-  logic        [NP-1:0][         7:0] head_path;
   logic        [NP-1:0]               path_beat;
   logic        [NP-1:0][SERIAL_W-1:0] stream_serial;
 
@@ -92,13 +94,18 @@ module wc_msg_stream
       head_rec[p] = slot_rec[p][stream_slot[p]];
       head_kind[p] = rec_kind(head_rec[p]);
       head_beats[p] = slot_beats(head_rec[p], path_len[rec_domain(head_rec[p])]);
-      head_path[p] = path_len[rec_domain(head_rec[p])];
       path_beat[p] = head_kind[p] == TXK_ANNOUNCE && beat[p] >= BEAT_W'(ANNOUNCE_SLOT_BEATS);
       inflight[p] = (arrive_valid[0] && 32'(arrive_port[0]) == p) ||
           (arrive_valid[1] && 32'(arrive_port[1]) == p) ||
           (arrive_valid[2] && 32'(arrive_port[2]) == p);
       started[p] = beat[p] != '0;
-      m_axis_tlast[p] = m_axis_tvalid[p] && beat[p] == head_beats[p];
+      // The outputs take the frame from the head register, which holds the
+      // streaming slot whenever tvalid is high, to keep the slot states off
+      // the late output path
+      out_rec[p] = slot_rec[p][head[p]];
+      out_path[p] = path_len[rec_domain(out_rec[p])];
+      out_beats[p] = slot_beats(out_rec[p], out_path[p]);
+      m_axis_tlast[p] = m_axis_tvalid[p] && beat[p] == out_beats[p];
       // The read must not wait on tready, which is a late input. We guess from its
       // last value and drop the beat if the guess was wrong.
       issue_ok[p] = slot_state[p][stream_slot[p]] == SLOT_READY &&
@@ -289,8 +296,8 @@ module wc_msg_stream
   // Outputs from the streaming slot, stable while tvalid is high
   always_comb begin
     for (int p = 0; p < NP; p++) begin
-      m_axis_tkeep[p] = m_axis_tlast[p] ? slot_last_keep(head_rec[p], head_path[p]) : 8'hFF;
-      m_axis_tuser[p] = {head_kind[p], rec_domain(head_rec[p]), stream_serial[p]};
+      m_axis_tkeep[p] = m_axis_tlast[p] ? slot_last_keep(out_rec[p], out_path[p]) : 8'hFF;
+      m_axis_tuser[p] = {rec_kind(out_rec[p]), rec_domain(out_rec[p]), stream_serial[p]};
     end
   end
 
@@ -324,6 +331,9 @@ module wc_msg_stream
     a_one_sent :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(slot_state[p][0] == SLOT_SENT && slot_state[p][1] == SLOT_SENT));
+
+    a_head_streams :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid[p] |-> head[p] == stream_slot[p]);
 
     a_stream_ready_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
