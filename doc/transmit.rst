@@ -38,7 +38,8 @@ the unit interfaces, and a request is taken in the cycle where ready is high.
      - sets the Sync flag of (port, domain) on every masked port and clears it
        on every other port; stores ``ref_id`` as the domain's Sync ref_id
      - same cycle, unless a port that would count a discard still holds its
-       previous Sync discard event, or the ref_id of another domain's Sync
+       previous Sync discard event, a held Sync discard has the other reason
+       (the ports share one reason), or the ref_id of another domain's Sync
        request still waits for its write
    * - ``wc_sync``, ``TXK_SYNC``, ``cancel`` = 1
      - ``port_mask``

@@ -148,6 +148,7 @@ module wc_msg_pending
   logic                  sync_conflict;
   logic                  sync_write;
   logic                  sync_ref_room;
+  logic                  sync_reason_room;
   logic                  sync_accept;
   logic                  sync_discard;
   logic                  sync_one_step;
@@ -181,6 +182,7 @@ module wc_msg_pending
         !(sync_is_fup && sync_port_ok) && !req_evt_valid[SRC_SYNC];
     // a ref_id of another domain still waiting for its write holds a request
     sync_ref_room = sync_tx.cancel || !sync_ref_valid || sync_ref_domain == sync_tx.domain;
+    sync_reason_room = sync_evt_valid == '0 || sync_evt_cancel == sync_tx.cancel;
     // A one-step Sync is applied when its loads start, which waits while a
     // Sync of its domain for a port of its mask waits for the builder or is
     // being built, so that each sequenceId read for a slot is the one its
@@ -192,12 +194,12 @@ module wc_msg_pending
         (build_active && build_job.kind == TXK_SYNC && build_job.domain == sync_tx.domain &&
          bit_at(NP'(sync_tx.port_mask), build_job.port));
     os_start_ok = sync_tx_valid && init_done && sync_one_step &&
-        (sync_event & sync_evt_valid) == '0 && sync_ref_room && !sync_domain_busy;
+        (sync_event & sync_evt_valid) == '0 && sync_reason_room && sync_ref_room && !sync_domain_busy;
     if (sync_one_step) begin
       sync_accept = os_take;
     end else if (sync_is_sync) begin
       sync_accept = sync_tx_valid && init_done && (sync_event & sync_evt_valid) == '0 &&
-          sync_ref_room;
+          sync_reason_room && sync_ref_room;
     end else if (sync_is_fup && sync_port_ok) begin
       sync_accept = sync_write && ram_grant && !pdelay_hold;
     end else begin
@@ -474,12 +476,14 @@ module wc_msg_pending
   end
 
   // Counter events; a Sync discard keeps only its reason
-  logic [NP-1:0] sync_evt_cancel;
+  // One reason for every held Sync discard; a request of the other reason
+  // waits until they are all counted
+  logic sync_evt_cancel;
 
   always_comb begin
     for (int p = 0; p < NP; p++) begin
       sync_evt[p] =
-          discard(PORT_W'(p), TXK_SYNC, sync_evt_cancel[p] ? RSN_SYNC_TIMEOUT : RSN_REPLACED);
+          discard(PORT_W'(p), TXK_SYNC, sync_evt_cancel ? RSN_SYNC_TIMEOUT : RSN_REPLACED);
     end
   end
 
@@ -493,7 +497,7 @@ module wc_msg_pending
       for (int p = 0; p < NP; p++) begin
         if (sync_apply && sync_event[p]) begin
           sync_evt_valid[p]  <= 1'b1;
-          sync_evt_cancel[p] <= sync_tx.cancel;
+          sync_evt_cancel <= sync_tx.cancel;
         end else if (sync_evt_ack[p]) begin
           sync_evt_valid[p] <= 1'b0;
         end
