@@ -470,15 +470,15 @@ once: their flags are set unmarked when the loads start. A one-step request
 withdraws nothing outside its mask, because ``wc_sync`` sends the two-step
 master ports of the same Sync their own two-step request.
 
-.. list-table:: A port of the mask is sent two-step at once when
+.. list-table:: A port of the mask is not loaded when
    :header-rows: 1
 
    * - Condition
      - Reason
+   * - ``port_up[m]`` is low
+     - nothing is sent on the port, as for any request
    * - ``regs.one_step_enable[m]`` is clear
      - one-step transmit is off for the port
-   * - ``port_up[m]`` is low
-     - no flag is set either, as for any request
    * - ``port_role[domain][m]`` is not ``ROLE_MASTER``
      - the port left the master role after ``wc_sync`` raised the request
    * - ``slot_busy[m]`` is high, or the port's previous one-step Sync has not
@@ -488,9 +488,11 @@ master ports of the same Sync their own two-step request.
    * - ``(ref_count - count) mod 2^20`` is below 16 or at least 2^19
      - the reference count is too close or already passed
 
+Every port of the mask that is up and not loaded is sent two-step at once.
 ``count`` is the binary cycle count of ``wc_lclk``. The loads start only when
-no Sync of the request's domain is picked, waiting for the builder or being
-built, so the sequenceId read for a port is the one its frame is built with.
+no Sync of the request's domain for a port of its mask waits for the builder
+or is being built, and such Syncs are not picked while the request waits, so
+the sequenceId read for a port is the one its frame is built with.
 
 .. list-table:: Slot of port ``m``
    :header-rows: 1
@@ -506,8 +508,8 @@ built, so the sequenceId read for a port is the one its frame is built with.
    * - ``latency``
      - ``regs.egress_latency[m]``
 
-Every bit is held until ``slot_ready[m]``. The body is held by the request
-itself, and ``wc_csr`` ignores a write of a port's egress latency while its
+Every bit is held until ``slot_ready[m]``, or for a given-up load until the
+request is taken (below). The body is held by the request itself, and ``wc_csr`` ignores a write of a port's egress latency while its
 one-step transmit is on. The shim adds ``latency`` to ``prepared`` unscaled by
 the rate ratio, which leaves an error of the latency times the rate offset
 (``L x (rateRatio - 1)``): 20 ps for 100 ns of latency at 200 ppm, and below
