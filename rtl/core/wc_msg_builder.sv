@@ -59,25 +59,28 @@ module wc_msg_builder
     output logic                                       refuse_irq
 );
 
-  // A port's entry of a per-port array, zero beyond NP
+  // A port's entry of a per-port array, zero beyond NP; an AND-OR select, so
+  // the depth does not grow with the port count
   function automatic logic bit_at(input logic [NP-1:0] vector, input logic [PORT_W-1:0] port);
     logic value;
     value = 1'b0;
-    for (int p = 0; p < NP; p++) if (32'(port) == p) value = vector[p];
+    for (int p = 0; p < NP; p++) value = value | (vector[p] && 32'(port) == p);
     return value;
   endfunction
 
   function automatic logic [SERIAL_W-1:0] epoch_at(input logic [PORT_W-1:0] port);
     logic [SERIAL_W-1:0] value;
     value = '0;
-    for (int p = 0; p < NP; p++) if (32'(port) == p) value = epoch[p];
+    for (int p = 0; p < NP; p++) value = value | (epoch[p] & {SERIAL_W{32'(port) == p}});
     return value;
   endfunction
 
   function automatic logic [7:0] log_pdelay_at(input logic [PORT_W-1:0] port);
     logic [7:0] value;
     value = '0;
-    for (int p = 0; p < NP; p++) if (32'(port) == p) value = regs.log_pdelay_interval[p];
+    for (int p = 0; p < NP; p++) begin
+      value = value | (regs.log_pdelay_interval[p] & {8{32'(port) == p}});
+    end
     return value;
   endfunction
 

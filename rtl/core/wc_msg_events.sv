@@ -43,8 +43,10 @@ module wc_msg_events
       end
     end
     if (found_high) chosen = chosen_high;
-    chosen_evt = src_evt[0];
-    for (int s = 0; s < NUM_SRC; s++) if (32'(chosen) == s) chosen_evt = src_evt[s];
+    chosen_evt = '0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      chosen_evt = chosen_evt | (src_evt[s] & {$bits(cnt_evt_t){32'(chosen) == s}});
+    end
     load = found && (!cnt_valid || cnt_ready);
     src_ack = '0;
     src_ack[chosen] = load;

@@ -97,11 +97,12 @@ module wc_msg_pending
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pending_at(input logic [PORT_W-1:0] port, input rec_idx_t index);
     /* verilator lint_on UNUSEDSIGNAL */
-    logic value;
+    logic [NUM_REC-1:0] row;
+    logic               value;
+    row   = '0;
     value = 1'b0;
-    for (int p = 0; p < NP; p++) begin
-      for (int r = 0; r < NUM_REC; r++) if (32'(port) == p && 32'(index) == r) value = pending[p][r];
-    end
+    for (int p = 0; p < NP; p++) row = row | (pending[p] & {NUM_REC{32'(port) == p}});
+    for (int r = 0; r < NUM_REC; r++) value = value | (row[r] && 32'(index) == r);
     return value;
   endfunction
 
@@ -109,7 +110,7 @@ module wc_msg_pending
   function automatic logic bit_at(input logic [NP-1:0] vector, input logic [PORT_W-1:0] port);
     logic value;
     value = 1'b0;
-    for (int p = 0; p < NP; p++) if (32'(port) == p) value = vector[p];
+    for (int p = 0; p < NP; p++) value = value | (vector[p] && 32'(port) == p);
     return value;
   endfunction
 
@@ -376,17 +377,17 @@ module wc_msg_pending
     end
     {pick_port_found, pick_port} = round_robin(MAX_PORTS'(eligible), sched_next, NP);
     // The picked port's choice, selected over the ports
-    pick_choice = SERVICE_ORDER[0];
+    pick_choice = '0;
     pick_free_slot = 1'b0;
     pick_one_step = 1'b0;
     for (int p = 0; p < NP; p++) begin
-      if (32'(pick_port) == p) begin
-        pick_choice = choice[p];
-        pick_free_slot = free_slot[p];
-        // a Sync whose slot answered is built one-step
-        pick_one_step = os_one_step[p] && choice[p] < rec_idx_t'(REC_FUP) &&
-            os_one_step_domain[p] == rec_domain(choice[p]);
-      end
+      logic here;
+      here = 32'(pick_port) == p;
+      pick_choice = pick_choice | (choice[p] & {REC_W{here}});
+      pick_free_slot = pick_free_slot | (free_slot[p] && here);
+      // a Sync whose slot answered is built one-step
+      pick_one_step = pick_one_step | (here && os_one_step[p] && choice[p] < rec_idx_t'(REC_FUP) &&
+                                       os_one_step_domain[p] == rec_domain(choice[p]));
     end
     bmca_pick = (!job_valid || job_ready) && bmca_wait && (!pick_port_found || bmca_turn);
     flag_pick = pick_port_found && (!job_valid || job_ready) && !bmca_pick;

@@ -133,28 +133,27 @@ module wc_msg_records
   assign free_to_start = !stage_valid && !sync_rpt_valid && !pdelay_rpt_valid && !nrec_evt_valid;
 
   // The chosen port's stamp, selected over the ports
-  stamp_t stamp_sel;
+  stamp_t               stamp_sel;
+  logic   [NUM_REC-1:0] stamp_row;
   logic   stamp_need_rpt;
   logic   stamp_one_step_port;
 
   always_comb begin
     {stamp_found, stamp_port} = round_robin(MAX_PORTS'(stamp_valid), rr_next, NP);
-    stamp_sel = stamp[0];
+    stamp_sel = '0;
     stamp_one_step_port = 1'b0;
+    stamp_row = '0;
     for (int p = 0; p < NP; p++) begin
-      if (32'(stamp_port) == p) begin
-        stamp_sel = stamp[p];
-        stamp_one_step_port = regs.one_step_enable[p];
-      end
+      logic here;
+      here = 32'(stamp_port) == p;
+      stamp_sel = stamp_sel | (stamp[p] & {$bits(stamp_t){here}});
+      stamp_one_step_port = stamp_one_step_port | (regs.one_step_enable[p] && here);
+      stamp_row = stamp_row | (need_rpt[p] & {NUM_REC{here}});
     end
     stamp_known = stamp_record(stamp_sel, stamp_rec);
     stamp_general = stamp_sel.msg_type inside {MSG_ANNOUNCE, MSG_SIGNALING};
     stamp_need_rpt = 1'b0;
-    for (int p = 0; p < NP; p++) begin
-      for (int r = 0; r < NUM_REC; r++) begin
-        if (32'(stamp_port) == p && 32'(stamp_rec) == r) stamp_need_rpt = need_rpt[p][r];
-      end
-    end
+    for (int r = 0; r < NUM_REC; r++) stamp_need_rpt = stamp_need_rpt | (stamp_row[r] && 32'(stamp_rec) == r);
     stamp_lookup = stamp_known && stamp_need_rpt;
 
     drop_found = 1'b0;
@@ -188,6 +187,7 @@ module wc_msg_records
 
   // The stage port's state, selected over the ports
   logic                stage_need_rpt;
+  logic [NUM_REC-1:0]  stage_row;
   logic [SERIAL_W-1:0] stage_epoch;
   logic                stage_stale;
   logic                stamp_stale;
@@ -197,14 +197,16 @@ module wc_msg_records
     stage_epoch = '0;
     stage_stale = 1'b0;
     stamp_stale = 1'b0;
+    stage_row = '0;
     for (int p = 0; p < NP; p++) begin
-      if (32'(stage_port) == p) begin
-        for (int r = 0; r < NUM_REC; r++) if (32'(stage_rec) == r) stage_need_rpt = need_rpt[p][r];
-        stage_epoch = epoch[p];
-        stage_stale = stale[p];
-      end
-      if (32'(stamp_port) == p) stamp_stale = stale[p];
+      logic here;
+      here = 32'(stage_port) == p;
+      stage_row = stage_row | (need_rpt[p] & {NUM_REC{here}});
+      stage_epoch = stage_epoch | (epoch[p] & {SERIAL_W{here}});
+      stage_stale = stage_stale | (stale[p] && here);
+      stamp_stale = stamp_stale | (stale[p] && 32'(stamp_port) == p);
     end
+    for (int r = 0; r < NUM_REC; r++) stage_need_rpt = stage_need_rpt | (stage_row[r] && 32'(stage_rec) == r);
   end
 
   assign stage_drop = rpt.dropped;

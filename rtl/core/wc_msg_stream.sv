@@ -136,10 +136,8 @@ module wc_msg_stream
       port_slot = 1'b0;
       port_beat = '0;
       for (int p = 0; p < NP; p++) begin
-        if (32'(bank_port[b]) == p) begin
-          port_slot = stream_slot[p];
-          port_beat = beat[p];
-        end
+        port_slot = port_slot | (stream_slot[p] && 32'(bank_port[b]) == p);
+        port_beat = port_beat | (beat[p] & {BEAT_W{32'(bank_port[b]) == p}});
       end
       bank_raddr[b] = slot_base(bank_port[b], port_slot) + BANK_ADDR_W'(port_beat >> 1);
     end
@@ -161,10 +159,10 @@ module wc_msg_stream
     pt_rd_domain = '0;
     pt_rd_beat   = '0;
     for (int p = 0; p < NP; p++) begin
-      if (32'(path_port) == p) begin
-        pt_rd_domain = rec_domain(head_rec[p]);
-        pt_rd_beat   = 8'(beat[p] - BEAT_W'(ANNOUNCE_SLOT_BEATS));
-      end
+      logic here;
+      here = 32'(path_port) == p;
+      pt_rd_domain = pt_rd_domain | (rec_domain(head_rec[p]) & {DOMAIN_W{here}});
+      pt_rd_beat   = pt_rd_beat | (8'(beat[p] - BEAT_W'(ANNOUNCE_SLOT_BEATS)) & {8{here}});
     end
     for (int d = 0; d < ND; d++) begin
       pt_busy[d] = 1'b0;

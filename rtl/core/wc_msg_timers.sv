@@ -191,10 +191,8 @@ module wc_msg_timers
     sweep_up = 1'b0;
     sweep_log_pdelay = '0;
     for (int p = 0; p < NP; p++) begin
-      if (32'(sweep_port) == p) begin
-        sweep_up = port_up[p];
-        sweep_log_pdelay = regs.log_pdelay_interval[p];
-      end
+      sweep_up = sweep_up | (port_up[p] && 32'(sweep_port) == p);
+      sweep_log_pdelay = sweep_log_pdelay | (regs.log_pdelay_interval[p] & {8{32'(sweep_port) == p}});
     end
   end
 
