@@ -2680,9 +2680,11 @@ module tb_msg;
   task automatic test_bmca_load();
     bit stop;
     int sent;
+    int loaded_offers;
     longint waits[$];
     stop = 0;
     sent = 0;
+    loaded_offers = 0;
     load_gm_fields();
     for (int p = 0; p < NP; p++) begin
       ready_pct[p] = 100;
@@ -2720,6 +2722,8 @@ module tb_msg;
           k = $urandom_range(1) ? TXK_ANNOUNCE : TXK_SIGNALING;
           p = $urandom_range(NP - 1);
           while (!bmca_tx_room[p]) @(negedge clk);
+          // the load is full when flags wait on other ports at the offer
+          if (dut.u_pending.candidate != '0) loaded_offers++;
           offered = cyc + 1;
           bmca_request(k, p, $urandom_range(ND - 1), 16'(i), random_announce(), 1);
           waits.push_back(cyc - offered);
@@ -2732,8 +2736,10 @@ module tb_msg;
     drain(40000);
     bmca_wait_worst = 0;
     foreach (waits[i]) if (waits[i] > bmca_wait_worst) bmca_wait_worst = int'(waits[i]);
-    $display("Announce and Signaling under full flag load: %0d requests, longest wait %0d cycles",
-             sent, bmca_wait_worst);
+    $display("Announce and Signaling under flag load: %0d requests, %0d offered with flags waiting, longest wait %0d cycles",
+             sent, loaded_offers, bmca_wait_worst);
+    if (loaded_offers < sent * 3 / 4)
+      fail($sformatf("only %0d of %0d offers met waiting flags", loaded_offers, sent));
     // offer to built: one flag job ahead at most, then its own build
     if (bmca_wait_worst > BMCA_WAIT_BOUND)
       fail($sformatf("an Announce or Signaling waited %0d cycles, over %0d", bmca_wait_worst,
