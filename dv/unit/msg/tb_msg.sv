@@ -2761,20 +2761,25 @@ module tb_msg;
     end
     for (int rep = 0; rep < 8; rep++) begin
       int dom;
-      longint finish;
+      longint finish, first, first_answer;
       dom = rep % ND;
       load_one_step_words(dom, 16'(16'h0700 + rep));
       for (int p = 1; p < NP; p++) last_tlast_cycle[p] = 0;
       one_step_request(one_step_req(NP'(10'h3FE), dom, 16'(16'h0700 + rep), 100));
       wait_cycles(300);
       finish = 0;
+      first = -1;
+      first_answer = -1;
       for (int p = 1; p < NP; p++) begin
+        if (first < 0 || last_tlast_cycle[p] < first) first = last_tlast_cycle[p];
+        if (first_answer < 0 || slot_ready_cycle[p] < first_answer) first_answer = slot_ready_cycle[p];
         if (last_tlast_cycle[p] < os_offered_cycle) fail($sformatf("port %0d sent no Sync", p));
         if (last_tlast_cycle[p] > finish) finish = last_tlast_cycle[p];
         if (one_step_frames[p][dom] == 0) fail($sformatf("port %0d: no one-step Sync", p));
       end
-      $display("one-step: loads start %0d cycles after the request, taken after %0d",
-               load_rise[1] - os_offered_cycle, os_taken_cycle - os_offered_cycle);
+      $display("one-step: loads start %0d cycles after the request, first answer %0d, taken %0d, first tlast %0d",
+               load_rise[1] - os_offered_cycle, first_answer - os_offered_cycle,
+               os_taken_cycle - os_offered_cycle, first - os_offered_cycle);
       $display("one-step: request to last tlast on nine ports: %0d cycles (%0d ns at 450 MHz)",
                finish - os_offered_cycle, (finish - os_offered_cycle) * 20 / 9);
       if (finish - os_offered_cycle > worst) worst = int'(finish - os_offered_cycle);
