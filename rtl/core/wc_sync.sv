@@ -122,6 +122,9 @@ module wc_sync
   logic              [DOMAIN_W-1:0]            context_domain;
   logic              [   GEN_W-1:0]            context_gen;
   logic                                        context_ready;
+  logic                                        context_paired;
+  logic                                        context_rate_ok;
+  logic                                        context_base_ok;
   logic                                        context_ingress_ok;
   logic              [        15:0]            context_sequence;
   wc_ts80_t                                    context_origin;
@@ -174,6 +177,7 @@ module wc_sync
   logic               [  DOMAIN_W-1:0] terms_domain;
   logic               [     GEN_W-1:0] terms_gen;
   logic                                base_write;
+  logic                                base_final;
   wc_dur_t                             base_wdata;
   logic                                rate_write;
   wc_rate_t                            rate_wdata;
@@ -253,6 +257,7 @@ module wc_sync
       .domain_origin       (domain_origin),
       .context_pair_granted(context_pair_granted),
       .context_ready       (context_ready),
+      .context_paired      (context_paired),
       .context_idle        (context_idle),
       .context_domain      (context_domain),
       .context_gen         (context_gen),
@@ -311,6 +316,7 @@ module wc_sync
       .terms_domain       (terms_domain),
       .terms_gen          (terms_gen),
       .base_write         (base_write),
+      .base_final         (base_final),
       .base_wdata         (base_wdata),
       .rate_write         (rate_write),
       .rate_wdata         (rate_wdata),
@@ -318,6 +324,8 @@ module wc_sync
       .context_idle       (context_idle),
       .context_domain     (context_domain),
       .context_gen        (context_gen),
+      .context_rate_ok    (context_rate_ok),
+      .context_base_ok    (context_base_ok),
       .context_ingress_ok (context_ingress_ok),
       .context_sequence   (context_sequence),
       .context_origin     (context_origin),
@@ -395,6 +403,7 @@ module wc_sync
       .terms_domain      (terms_domain),
       .terms_gen         (terms_gen),
       .base_write        (base_write),
+      .base_final        (base_final),
       .base_wdata        (base_wdata),
       .rate_write        (rate_write),
       .rate_wdata        (rate_wdata),
@@ -403,6 +412,9 @@ module wc_sync
       .context_domain    (context_domain),
       .context_gen       (context_gen),
       .context_ready     (context_ready),
+      .context_paired    (context_paired),
+      .context_rate_ok   (context_rate_ok),
+      .context_base_ok   (context_base_ok),
       .context_ingress_ok(context_ingress_ok),
       .context_sequence  (context_sequence),
       .context_origin    (context_origin),

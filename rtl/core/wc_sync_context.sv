@@ -51,6 +51,7 @@ module wc_sync_context
     input logic     [DOMAIN_W-1:0] terms_domain,
     input logic     [   GEN_W-1:0] terms_gen,
     input logic                    base_write,
+    input logic                    base_final,
     input wc_dur_t                 base_wdata,
     input logic                    rate_write,
     input wc_rate_t                rate_wdata,
@@ -60,6 +61,9 @@ module wc_sync_context
     output logic     [DOMAIN_W-1:0] context_domain,
     output logic     [   GEN_W-1:0] context_gen,
     output logic                    context_ready,
+    output logic                    context_paired,
+    output logic                    context_rate_ok,
+    output logic                    context_base_ok,
     output logic                    context_ingress_ok,
     output logic     [        15:0] context_sequence,
     output wc_ts80_t                context_origin,
@@ -81,6 +85,10 @@ module wc_sync_context
   } loader_e;
 
   loader_e                loader;
+  logic                   pair_loaded;
+  logic                   rate_seen;
+  logic                   base_seen;
+  logic                   terms_current;
   logic    [DOMAIN_W-1:0] loader_domain;
   logic    [   GEN_W-1:0] loader_gen;
   logic    [         2:0] loader_got;
@@ -89,6 +97,14 @@ module wc_sync_context
   logic                   reload_found;
 
   assign idle = loader == LD_IDLE;
+
+  // A one-step prepare starts once the pairing has read the ingress time and
+  // takes the rate and base from the cycles where their ALU results are
+  // written, ahead of the end of the Follow_Up terms
+  assign terms_current = gen[context_domain] == context_gen && !domain_reset[context_domain];
+  assign context_paired = context_ready || (pair_loaded && context_ingress_ok && terms_current);
+  assign context_rate_ok = context_ready || ((rate_seen || rate_write) && terms_current);
+  assign context_base_ok = context_ready || ((base_seen || base_final) && terms_current);
   assign pair_granted = loader == LD_GRANT;
 
   // A grandmaster domain takes its anchor in the drain step, with no reads
@@ -132,6 +148,9 @@ module wc_sync_context
       context_gen        <= '0;
       context_ready      <= 1'b0;
       context_ingress_ok <= 1'b0;
+      pair_loaded        <= 1'b0;
+      rate_seen          <= 1'b0;
+      base_seen          <= 1'b0;
     end else begin
       unique case (loader)
         LD_IDLE:
@@ -189,6 +208,16 @@ module wc_sync_context
       endcase
 
       if (pair_load) context_ingress_ok <= 1'b0;
+
+      // Terms seen since the pairing, kept while a drain waits for the users
+      if (!(loader inside {LD_IDLE, LD_DRAIN}) || (loader == LD_DRAIN && !users)) begin
+        pair_loaded <= loader == LD_PAIR_READ && read_grant;
+        rate_seen   <= 1'b0;
+        base_seen   <= 1'b0;
+      end else begin
+        if (rate_write) rate_seen <= 1'b1;
+        if (base_final) base_seen <= 1'b1;
+      end
 
       if (rsp_valid) begin
         loader_got[rsp_word] <= 1'b1;

@@ -93,6 +93,7 @@ module wc_sync_control
     // Loaded context and pairing
     input  logic                    context_pair_granted,
     input  logic                    context_ready,
+    input  logic                    context_paired,
     input  logic                    context_idle,
     input  logic     [DOMAIN_W-1:0] context_domain,
     input  logic     [   GEN_W-1:0] context_gen,
@@ -257,6 +258,7 @@ module wc_sync_control
       .domain_slot_sending (domain_slot_sending),
       .context_pair_granted(context_pair_granted),
       .context_ready       (context_ready),
+      .context_paired      (context_paired),
       .context_idle        (context_idle),
       .context_domain      (context_domain),
       .context_gen         (context_gen),

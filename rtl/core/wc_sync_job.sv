@@ -38,6 +38,8 @@ module wc_sync_job
     output logic                              sending,
 
     input logic                     context_ok,
+    input logic                     context_rate_ok,
+    input logic                     context_base_ok,
     input logic                     context_ingress_ok,
     input wc_time_t                 context_ingress,
     input wc_ts80_t                 context_origin,
@@ -86,6 +88,7 @@ module wc_sync_job
     input  logic                                tx_shown,
 
     output logic     context_base_write,
+    output logic     context_base_final,
     output wc_dur_t  context_base_wdata,
     output logic     context_rate_write,
     output wc_rate_t context_rate_wdata,
@@ -141,6 +144,8 @@ module wc_sync_job
   logic        [VALUE_W-1:0] value;
   logic        [       15:0] sequence_id;
   logic        [        4:0] got;
+  logic        [        4:0] got_rsp;
+  logic        [        4:0] got_now;
   wc_sync_op_e               rsp_op;
   logic        [  ALU_W-1:0] rsp_result;
   logic                      write_drop;
@@ -219,7 +224,8 @@ module wc_sync_job
         end
       end
       JS_TDIFF: begin
-        alu_want = 1'b1;
+        // A relay prepare may start before the pairing has read the ingress time
+        alu_want = context_ingress_ok || origin || !one_step;
         alu_req.op = ALU_TDIFF;
         alu_req.a = extend_time(value[TIME_W-1:0]);
         alu_req.b = extend_time(context_ingress);
@@ -395,6 +401,7 @@ module wc_sync_job
   // Context writes of the domain terms
   assign context_base_write = alu_rsp_valid && (rsp_op == OP_LINK || rsp_op == OP_BASE);
   assign context_base_wdata = rsp_result[63:0];
+  assign context_base_final = alu_rsp_valid && rsp_op == OP_BASE;
   assign context_rate_write = alu_rsp_valid && rsp_op == OP_RATE;
   assign context_rate_wdata = saturate_rate(rsp_result);
 
@@ -402,6 +409,23 @@ module wc_sync_job
   assign ingress_done = state == JS_INGRESS_WRITE && ctx_grant && kind == JOB_INGRESS;
   assign stamped = state == JS_RECORD_WRITE && ctx_grant;
   assign fup_done = state == JS_BASE_WRITE && ctx_grant && kind == JOB_FUP;
+
+  // Results in, with the one arriving now, so a chain goes on in the cycle
+  // after the result is written
+  always_comb begin
+    got_rsp = '0;
+    if (alu_rsp_valid) begin
+      unique case (rsp_op)
+        OP_SCALE, OP_LINK: got_rsp[0] = 1'b1;
+        OP_OFFSET, OP_LINK_SCALE, OP_SUM: got_rsp[1] = 1'b1;
+        OP_RATE, OP_STEP: got_rsp[2] = 1'b1;
+        OP_BASE, OP_LANE: got_rsp[3] = 1'b1;
+        OP_DIFF, OP_ORIGIN: got_rsp[4] = 1'b1;
+        default: ;
+      endcase
+    end
+    got_now = got | got_rsp;
+  end
 
   // Next state
   always_comb begin
@@ -448,18 +472,22 @@ module wc_sync_job
           state_next = JS_IDLE;
           port_end   = 1'b1;
         end else begin
-          state_next = JS_SCALE;
+          state_next = (one_step && !origin) ? JS_RATE_WAIT : JS_SCALE;
         end
       end
-      JS_SCALE: if (alu_grant) state_next = origin ? JS_PAIR_WAIT : JS_OFFSET;
-      JS_OFFSET: if (alu_grant) state_next = JS_PAIR_WAIT;
-      JS_PAIR_WAIT: if (got[1:0] == 2'b11 || (origin && got[0])) state_next = JS_SUM;
-      JS_SUM: if (alu_grant) state_next = JS_SUM_WAIT;
-      JS_SUM_WAIT: if (alu_rsp_valid) state_next = (one_step || origin) ? JS_STEP : JS_TX_CHECK;
+      JS_SCALE: if (alu_grant) state_next = (origin || one_step) ? JS_PAIR_WAIT : JS_OFFSET;
+      JS_OFFSET: if (alu_grant) state_next = one_step ? JS_SUM_WAIT : JS_PAIR_WAIT;
+      JS_PAIR_WAIT:
+      if (got_now[1:0] == 2'b11 || ((origin || one_step) && got_now[0])) state_next = JS_SUM;
+      JS_SUM: if (alu_grant) state_next = (one_step && !origin) ? JS_STEP : JS_SUM_WAIT;
+      JS_SUM_WAIT: if (alu_rsp_valid) state_next = origin ? JS_STEP : JS_TX_CHECK;
       JS_STEP: if (alu_grant) state_next = (origin && !got[4]) ? JS_SLOT_WAIT : JS_LANE;
       JS_LANE: if (alu_grant) state_next = JS_SLOT_WAIT;
       JS_SLOT_WAIT:
-      if (!origin || got[4]) begin
+      if (!origin) begin
+        if (got_now[3:1] == 3'b111 && !live) state_next = JS_IDLE;
+        else if (got_now[3:1] == 3'b111 && context_base_ok) state_next = JS_OFFSET;
+      end else if (got[4]) begin
         if (got[3:2] == 2'b11) state_next = JS_TX_CHECK;
       end else if (alu_rsp_valid) begin
         if (alu_rsp.overflow) begin
@@ -492,14 +520,21 @@ module wc_sync_job
       JS_LOOKUP_WAIT: if (lookup_rsp_valid) state_next = JS_LINK;
       JS_LINK: if (alu_grant) state_next = JS_RATE;
       JS_RATE: if (alu_grant) state_next = JS_RATE_WAIT;
-      JS_RATE_WAIT: if (got[2]) state_next = JS_DIFF;
+      // A relay prepare waits here for the rate of its pairing
+      JS_RATE_WAIT:
+      if (one_step) begin
+        if (!live) state_next = JS_IDLE;
+        else if (context_rate_ok) state_next = JS_SCALE;
+      end else if (got_now[2]) begin
+        state_next = JS_DIFF;
+      end
       JS_DIFF: if (alu_grant) state_next = JS_DIFF_WAIT;
-      JS_DIFF_WAIT: if (got[4]) state_next = JS_LINK_SCALE;
+      JS_DIFF_WAIT: if (got_now[4]) state_next = JS_LINK_SCALE;
       JS_LINK_SCALE: if (alu_grant) state_next = JS_TERMS_WAIT;
-      JS_TERMS_WAIT: if (got[1:0] == 2'b11) state_next = JS_BASE;
+      JS_TERMS_WAIT: if (got_now[1:0] == 2'b11) state_next = JS_BASE;
       JS_BASE: if (alu_grant) state_next = JS_BASE_WAIT;
       JS_BASE_WAIT:
-      if (got[3:2] == 2'b11 && context_ingress_ok) begin
+      if (got_now[3:2] == 2'b11 && context_ingress_ok) begin
         state_next = live ? JS_SERVO : JS_IDLE;
       end
       JS_SERVO: state_next = JS_BASE_WRITE;
@@ -536,17 +571,8 @@ module wc_sync_job
 
       if (start_valid) begin
         got <= '0;
-      end else if (alu_rsp_valid) begin
-        unique case (rsp_op)
-          OP_SCALE, OP_LINK: got[0] <= 1'b1;
-          OP_OFFSET, OP_LINK_SCALE: got[1] <= 1'b1;
-          OP_RATE: got[2] <= 1'b1;
-          OP_BASE: got[3] <= 1'b1;
-          OP_DIFF, OP_ORIGIN: got[4] <= 1'b1;
-          OP_STEP: got[2] <= 1'b1;
-          OP_LANE: got[3] <= 1'b1;
-          default: ;
-        endcase
+      end else begin
+        got <= got_now;
       end
     end
   end

@@ -54,6 +54,7 @@ module wc_sync_jobs
     output logic     [DOMAIN_W-1:0] terms_domain,
     output logic     [   GEN_W-1:0] terms_gen,
     output logic                    base_write,
+    output logic                    base_final,
     output wc_dur_t                 base_wdata,
     output logic                    rate_write,
     output wc_rate_t                rate_wdata,
@@ -63,6 +64,8 @@ module wc_sync_jobs
     input logic                    context_idle,
     input logic     [DOMAIN_W-1:0] context_domain,
     input logic     [   GEN_W-1:0] context_gen,
+    input logic                    context_rate_ok,
+    input logic                    context_base_ok,
     input logic                    context_ingress_ok,
     input logic     [        15:0] context_sequence,
     input wc_ts80_t                context_origin,
@@ -150,6 +153,9 @@ module wc_sync_jobs
   logic                [    GEN_W-1:0] job_gen          [JOBS];
   logic                                job_ctx_held     [JOBS];
   logic                                job_base_write   [JOBS];
+  logic                                job_base_final   [JOBS];
+  logic                                job_rate_ok      [JOBS];
+  logic                                job_base_ok      [JOBS];
   wc_dur_t                             job_base_wdata   [JOBS];
   logic                                job_rate_write   [JOBS];
   wc_rate_t                            job_rate_wdata   [JOBS];
@@ -215,6 +221,10 @@ module wc_sync_jobs
       endcase
       job_context_ok[j] = context_ready && context_idle &&
           context_domain == job_domain[j] && context_gen == job_gen[j];
+      job_rate_ok[j] = context_rate_ok && context_domain == job_domain[j] &&
+          context_gen == job_gen[j];
+      job_base_ok[j] = context_base_ok && context_domain == job_domain[j] &&
+          context_gen == job_gen[j];
     end
   end
 
@@ -251,6 +261,8 @@ module wc_sync_jobs
         .uses_context      (job_uses_context[j]),
         .sending           (job_sending[j]),
         .context_ok        (job_context_ok[j]),
+        .context_rate_ok   (job_rate_ok[j]),
+        .context_base_ok   (job_base_ok[j]),
         .context_ingress_ok(context_ingress_ok),
         .context_ingress   (context_ingress),
         .context_base      (context_base),
@@ -285,6 +297,7 @@ module wc_sync_jobs
         .tx_grant          (job_tx_grant[j]),
         .tx_shown          (job_tx_shown[j]),
         .context_base_write(job_base_write[j]),
+        .context_base_final(job_base_final[j]),
         .context_base_wdata(job_base_wdata[j]),
         .context_rate_write(job_rate_write[j]),
         .context_rate_wdata(job_rate_wdata[j]),
@@ -350,6 +363,7 @@ module wc_sync_jobs
     terms_domain = '0;
     terms_gen = '0;
     base_write = 1'b0;
+    base_final = 1'b0;
     base_wdata = '0;
     rate_write = 1'b0;
     rate_wdata = '0;
@@ -360,6 +374,7 @@ module wc_sync_jobs
         terms_domain = job_domain[j];
         terms_gen = job_gen[j];
       end
+      if (job_base_final[j]) base_final = 1'b1;
       if (job_base_write[j]) begin
         base_write = 1'b1;
         base_wdata = job_base_wdata[j];

@@ -50,6 +50,7 @@ module wc_sync_sequencer
     // Loaded context and pairing write
     input logic                context_pair_granted,
     input logic                context_ready,
+    input logic                context_paired,
     input logic                context_idle,
     input logic [DOMAIN_W-1:0] context_domain,
     input logic [   GEN_W-1:0] context_gen,
@@ -325,7 +326,8 @@ module wc_sync_sequencer
         record_port  = PORT_W'(p);
       end
     end
-    record_start = (record_found || record_prepare) && context_ready && context_idle &&
+    record_start = ((record_found && context_ready) || (record_prepare && context_paired)) &&
+        context_idle &&
         free_found && sequencer == SQ_IDLE && !sequencer_claim && !(rpt_valid && rpt_ready);
     prepare_start = record_start && record_prepare;
   end

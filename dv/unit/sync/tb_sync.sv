@@ -1347,10 +1347,18 @@ module tb_sync;
       send_onestep(0, slave, sequence_id, round % 2 == 1, 400);
 
       if (round % 5 == 4) begin
-        // Grandmaster change while the prepare runs: no request may follow
+        // Grandmaster change while the prepare runs: no request may follow. The
+        // prepare runs beside the Follow_Up terms, so the first change also
+        // cuts off the servo sample of the pairing, and the others come after it.
         while (!dut.control.prepare_start) @(posedge clk);
-        while (servo_expect[0].size() != 0) @(posedge clk);
-        wait_cycles(1 + $urandom_range(8));
+        if (round == 4) begin
+          wait_cycles(1 + $urandom_range(4));
+          if (servo_expect[0].size() != 0) cases["gm change during prepare and terms"]++;
+        end else begin
+          while (servo_expect[0].size() != 0) @(posedge clk);
+          wait_cycles(1 + $urandom_range(2));
+          cases["gm change during prepare"]++;
+        end
         if (tx_valid && onestep_request(tx)) fail("prepare ended sooner than expected");
         gm_change[0] = 1'b1;
         @(posedge clk);
@@ -1358,10 +1366,10 @@ module tb_sync;
         sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
         abandon_onestep(0, sequence_id);
         wait_cycles(400);
+        servo_expect[0].delete();
         if (onestep_requested.exists(info_key(0, sequence_id))) begin
           fail("one-step request after a grandmaster change during its prepare");
         end
-        cases["gm change during prepare"]++;
         pause_round();
         continue;
       end
@@ -1414,7 +1422,7 @@ module tb_sync;
     end
     msg.onestep_ready_delay = 0;
     foreach (cases[name]) $display("hold case %s: %0d", name, cases[name]);
-    if (cases.size() != 5) fail("a hold case was not reached");
+    if (cases.size() != 6) fail("a hold case was not reached");
 
     // A grandmaster change while the request waits behind a Sync request of
     // another domain: the withdrawal goes first, so the request must be dropped
