@@ -224,8 +224,7 @@ module wc_sync_job
         end
       end
       JS_TDIFF: begin
-        // A relay prepare may start before the pairing has read the ingress time
-        alu_want = context_ingress_ok || origin || !one_step;
+        alu_want = 1'b1;
         alu_req.op = ALU_TDIFF;
         alu_req.a = extend_time(value[TIME_W-1:0]);
         alu_req.b = extend_time(context_ingress);
@@ -644,5 +643,9 @@ module wc_sync_job
   ));
   assert property (@(posedge clk) disable iff (!rst_n) busy && one_step && origin |-> kind ==
       JOB_PORT);
+
+  // A relay prepare starts beside the Follow_Up terms, once the ingress time is in
+  assert property (@(posedge clk) disable iff (!rst_n) alu_want && one_step && !origin &&
+      state == JS_TDIFF |-> context_ingress_ok);
 
 endmodule
