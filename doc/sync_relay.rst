@@ -249,9 +249,11 @@ one-step ports, and make one request for all of them.
 At the first look of a one-step Sync, the Sync request queued for the domain
 leaves out the eligible ports with ``one_step_enable`` set. Their relay
 records are set *busy* with no job on them, which means that they wait for the
-prepare. Once the Follow_Up terms of the domain are in the loaded context, the
-sequencer starts the prepare in a cycle where it could start a record job,
-ahead of the domain's stamped records. It takes a job slot, runs on the one-step channel of
+prepare. The prepare runs beside the Follow_Up job of the pairing rather
+than after it. The sequencer starts it as soon as the pairing has read the
+ingress time ``i`` into the loaded context (or, for a context that is already
+ready, in any cycle where it could start a record job), ahead of the domain's
+stamped records. It takes a job slot, runs on the one-step channel of
 ``wc_alu`` (``ALU_CLIENT_ONESTEP``), reads the cycle count ``c0`` when it
 starts, and holds the loaded context until it ends. With the names of the
 Follow_Up computation and ``T(k)`` the LocalClock time of count ``k``, it
@@ -259,12 +261,23 @@ computes::
 
    ref  = c0 + 64
    R    = TDIFF(CONV(c0, lane 0, b = 64 x increment), i)      = T(ref) - i
-   P    = base + R + MUL(R, r)
+   P    = (R + MUL(R, r)) + base
    step = MUL(increment, 2^30 + (r >>> 11), 30)               = increment x (1 + r / 2^41)
    lane = MUL(4 x LANE_STEP_SCALED, 2^30 + (r >>> 11), 30)    = 3.2 ns x (1 + r / 2^41)
 
 ``64 x increment`` is a shift of the increment register, not a product. The
-chain takes seven ALU operations in five dependent steps.
+chain takes seven ALU operations. The conversion and ``R`` need only ``i``, so
+they run while the Follow_Up job looks up the slave port and forms ``r``. The
+prepare then waits for ``r``, which the loaded context flags in the cycle its
+result is written, and issues ``MUL(R, r)``. When that product returns, the
+sum with ``R`` and the ``step`` and ``lane`` products are issued in three
+consecutive cycles. The last addition waits for ``base``, which is flagged the
+same way when the Follow_Up job's last addition returns, three cycles before
+the Follow_Up terms are written to domain word 2. The sums are taken modulo
+2^64, so the order of the additions does not change ``P``. The ``step`` and
+``lane`` products are issued only after the sum with ``R``
+has taken its operand, because their results overwrite the product in the
+prepare's result register.
 
 ``P`` is the correction of a frame whose SFD is stamped at count ``ref`` in
 lane 0, without egress latency, which is the relay equation with ``e(m) =
@@ -309,8 +322,9 @@ two-step request, queued at the first look as before.
 
 For example, domain 0 relays a one-step Sync to master ports 0 to 8, of which
 only port 3 has ``one_step_enable`` clear. The first look queues a two-step
-request for port 3, and ports 0 to 2 and 4 to 8 wait. After the pairing the
-prepare starts, and about 40 cycles later it offers one request with
+request for port 3, and ports 0 to 2 and 4 to 8 wait. A few cycles after the
+pairing the prepare starts, and about 40 cycles later, seven to ten cycles
+after the Follow_Up terms are done, it offers one request with
 ``port_mask`` = 0x1F7. If port 5 goes down while that request waits for
 ``tx_ready``, the request stays as it is, port 5's record is cleared at once,
 and when the request is taken the other seven records become *sent*.
@@ -320,9 +334,11 @@ waiting for it become idle, so those ports get neither a one-step Sync nor a
 Follow_Up:
 
 - its domain is cleared (new Sync, timeout, slave-port or grandmaster change,
-  ``gm_self`` falling) before the request is shown on ``tx``. This includes a
-  request that waits behind a queued Sync request or withdrawal, so no slot is
-  loaded after the withdrawal of its Sync;
+  ``gm_self`` falling) before the request is shown on ``tx``. A prepare that
+  waits for ``r`` or ``base`` leaves at once, and one with products in the ALU
+  leaves when they have returned. This includes a request that waits behind a
+  queued Sync request or withdrawal, so no slot is loaded after the withdrawal
+  of its Sync;
 - no port waits any more when the request would be raised;
 - the TDIFF or, as grandmaster, the TSUM overflows.
 
@@ -346,14 +362,17 @@ requested one-step while its ``one_step_enable`` is set and its domain holds a
 one-step Sync or has no slave port (see Limits).
 
 The reference count lies 64 counts (142 ns) after the prepare starts. With the
-ALU free the chain ends about 40 counts later, so the request heads
-``sync_tx`` about 24 counts before ``ref``. That leaves room for the minimum
+ALU free the chain ends 38 to 42 counts later, so the request heads
+``sync_tx`` 22 to 26 counts before ``ref``. That leaves room for the minimum
 lead that ``wc_msg`` checks there and for its sequenceId reads, and a slot that
 answers after ``ref`` is caught up by the shim. A longer lead would let a frame
 on an idle 10 Gb/s port reach its SFD before ``ref``, where the shim cannot
 apply a negative advance and falls back. A port whose lead has run out when
 the request heads ``sync_tx`` is sent two-step at once and gets its
-Follow_Up.
+Follow_Up. The prepare starts when the ingress time is in, not at the pairing
+a few cycles earlier, because the lead is a shift of the increment and cannot
+be raised by those few counts, and an earlier ``c0`` would take them from the
+room after the request.
 
 .. list-table::
    :header-rows: 1
@@ -362,14 +381,18 @@ Follow_Up.
      - Cycles (at 450 MHz)
      - Run
    * - offer of the one-step Sync to its request
-     - 89 to 95 (0.20 to 0.21 µs)
+     - 54 to 57 (120 to 127 ns)
      - ``sync_onestep_tx``, seeds 1 to 3
    * - start of the prepare to the request
-     - 38 to 40 (84 to 89 ns)
+     - 38 to 42 (84 to 93 ns)
      - ``sync_onestep_tx``, seeds 1 to 3
    * - Follow_Up terms ready to the request
-     - 39 to 41
+     - 7 to 10
      - ``sync_onestep_tx``, seeds 1 to 3
+
+These figures come from ``make test``. Before the prepare ran beside the
+Follow_Up terms, the same runs gave 89 to 95 cycles from the offer to the
+request.
 
 Origination as grandmaster
 --------------------------
@@ -790,16 +813,21 @@ Limits
   offsets up to about 1,100 ppm, the worst error of a completed one-step
   correction in the unit tests was 0.57 ns (``make test``,
   ``sync_onestep_rollover``).
-- Of the 89 to 95 cycles from the offer of a one-step Sync to its request
-  (see One-step transmit, ``make test``), the prepare takes 38 to 40. The rest
-  is the first look with the ingress conversion, the pairing and the
-  Follow_Up terms, which the prepare needs and which the relay latency budget
-  does not list apart. The relay latency from the last FCS byte in to the last
-  master port's ``tlast`` is not measured in the unit test.
+- Of the 54 to 57 cycles from the offer of a one-step Sync to its request
+  (see One-step transmit, ``make test``), about 10 go to the first look with
+  the ingress conversion and the pairing, and about 35 to the Follow_Up
+  terms, whose lookup and four dependent ALU operations now set the pace. The
+  prepare runs beside them and adds its last addition and the request, 7 to
+  10 cycles. The relay latency from the last FCS byte in to the last master
+  port's ``tlast`` is not measured in the unit test.
 - The one-step lead of 64 counts assumes that the prepare is not held up on
-  the ALU. With the one-step channel made ready 30 % of the time, the unit test
-  saw requests made up to 15 counts after ``ref``. Those ports are sent
-  two-step at once by ``wc_msg`` and get their Follow_Ups.
+  the ALU. With both ALU channels made ready 30 % of the time, the unit test
+  saw requests made up to 20 counts after ``ref`` (``sync_onestep_tx``, seeds
+  1 to 7). Those ports are sent two-step at once by ``wc_msg`` and get their
+  Follow_Ups. A slow ALU costs more lead than when the prepare started after
+  the Follow_Up terms (up to 15 counts late on the same seeds), because ``c0``
+  is now read before the terms, whose operations run on the Sync relay
+  channel.
 - A Follow_Up of a two-step port whose job already waits for the transmit
   channel when its domain is cleared still leaves after the withdrawal. It
   matches a Sync that was sent, so the Follow_Up guard of ``wc_msg`` accepts
@@ -912,7 +940,8 @@ slots and cycles named. Each test fails if its case was not reached.
    * - ``sync_onestep_hold``
      - one-step requests held 20 to 200 cycles by ``tx_ready``, with a port of the
        request taken down or out of the master role, or a grandmaster change,
-       while it is offered, a grandmaster change during the prepare, and one
+       while it is offered, a grandmaster change during the prepare before and
+       after the servo sample of its pairing, and one
        while the request waits behind another domain's Sync request, then
        relays with every port one-step again
    * - ``sync_onestep_rollover``
