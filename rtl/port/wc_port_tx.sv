@@ -44,8 +44,7 @@ module wc_port_tx
     input  wc_onestep_slot_t               slot,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                           slot_ready,
-    // Tied low where the core side does not drive it yet
-    input  logic                           slot_clear = 1'b0,
+    input  logic                           slot_clear,
     output logic                           slot_busy,
     output logic                           tx_up,
     output logic                           fallback_count_pulse
@@ -116,6 +115,7 @@ module wc_port_tx
       command.step          = slot.step[STEP_W-1:0];
       command.ref_count     = slot.ref_count;
       command.lane_term     = slot.lane_term[LANE_TERM_W-1:0];
+      command.latency       = slot.latency;
     end
   end
 
@@ -471,7 +471,7 @@ module wc_port_tx
       out_state = 0;
     end else begin
       if (load_valid && !load.clear) begin
-        shadow_prepared  <= load.prepared;
+        shadow_prepared  <= load.prepared + {{32{load.latency[31]}}, load.latency};
         shadow_ref       <= load.ref_count;
         shadow_step      <= load.step;
         shadow_lane_term <= load.lane_term;

@@ -32,7 +32,9 @@ package wc_port_tx_pkg;
   localparam int unsigned MAX_ONE_STEP_LENGTH = 1500;
   localparam int unsigned MIN_FCS_POS = 60;
 
-  // Load or clear command carried by the handshake into the transmit clock
+  // Load or clear command carried by the handshake into the transmit clock.
+  // prepared comes without egress latency, and latency (signed ns x 2^16) is
+  // added to it as the slot takes the command.
   typedef struct packed {
     logic clear;
     logic [7:0] domain_number;
@@ -41,6 +43,7 @@ package wc_port_tx_pkg;
     logic [STEP_W-1:0] step;
     logic [COUNT_W-1:0] ref_count;
     logic [LANE_TERM_W-1:0] lane_term;
+    logic [31:0] latency;
   } slot_cmd_t;
 
   // Report row, written field by field as the frame passes

@@ -82,6 +82,13 @@ module wc_port_tx_slot
   assign accumulate = state == ST_RUN || resume;
   assign drop = (state == ST_RUN || state == ST_HOLD) && (!core_up || (load_valid && load.clear));
 
+  // Egress latency joins the shared correction at the load. The command is
+  // the core's held register, read without a copy, so the add sits on the
+  // crossing and its timing limit is the one the handshake gives the data.
+  wc_dur_t loaded_prepared;
+
+  assign loaded_prepared = load.prepared + {{32{load.latency[31]}}, load.latency};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state          <= ST_EMPTY;
@@ -101,7 +108,7 @@ module wc_port_tx_slot
         ST_EMPTY: begin
           if (load_valid && !load.clear && core_up) begin
             state         <= ST_RUN;
-            prepared      <= load.prepared;
+            prepared      <= loaded_prepared;
             step          <= load.step;
             base          <= load.ref_count;
             domain_number <= load.domain_number;

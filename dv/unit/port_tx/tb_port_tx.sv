@@ -27,6 +27,7 @@ module tb_port_tx #(
     longint step;
     int ref_count;
     longint lane_term;
+    int latency;
   } slot_model_t;
 
   // Clocks, resets and the cycle count
@@ -375,7 +376,8 @@ module tb_port_tx #(
   function automatic longint correction_for(slot_model_t s, int count, int lane);
     int distance;
     distance = int'(COUNT_W'(count - s.ref_count));
-    return s.prepared + longint'(distance) * s.step + (lane == 4 ? s.lane_term : 0);
+    return s.prepared + longint'(s.latency) + longint'(distance) * s.step +
+        (lane == 4 ? s.lane_term : 0);
   endfunction
 
   function automatic void predict(input tx_frame f, input expect_e kind, input longint correction,
@@ -607,6 +609,10 @@ module tb_port_tx #(
     s.step = 64'd145000 + $urandom_range(0, 2000);
     s.lane_term = 64'd209000 + $urandom_range(0, 2000);
     s.ref_count = int'(COUNT_W'(core_count - COUNT_W'(ref_back)));
+    // Egress latency: mostly tens to hundreds of ns either way, at times the
+    // register's full range
+    s.latency = $urandom_range(0, 3) == 0 ? int'($urandom()) :
+        int'($urandom_range(0, 1000 << 16)) - (200 << 16);
     return s;
   endfunction
 
@@ -620,6 +626,7 @@ module tb_port_tx #(
     slot.step = 32'(s.step);
     slot.ref_count = COUNT_W'(s.ref_count);
     slot.lane_term = 32'(s.lane_term);
+    slot.latency = 32'(s.latency);
     do @(posedge clk); while (!slot_ready);
     #1;
     if (!slot_busy) begin
