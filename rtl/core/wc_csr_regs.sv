@@ -228,9 +228,11 @@ module wc_csr_regs
               ingress_latency[p] <= merge(ingress_latency[p], wr_data, wr_strb);
           end
         end
+        // The one-step slot of a port carries this value across a clock
+        // crossing without a copy, so it is held while the port may load one
         REG_EGRESS_LATENCY: begin
           for (int p = 0; p < NP; p++) begin
-            if (wr_port == PORT_INDEX_W'(p))
+            if (wr_port == PORT_INDEX_W'(p) && !one_step_enable[p])
               egress_latency[p] <= merge(egress_latency[p], wr_data, wr_strb);
           end
         end

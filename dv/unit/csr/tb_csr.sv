@@ -262,6 +262,10 @@ module tb_csr
     return (old_value & ~mask) | (data & mask);
   endfunction
 
+  function automatic bit is_egress_latency(input logic [15:0] addr);
+    return addr >= 16'h0100 && addr < 16'h0100 + 32 * NP && (addr - 16'h0100) % 32 == 4;
+  endfunction
+
   function automatic int unsigned model_enabled_ports();
     return model[16'h0C];
   endfunction
@@ -359,6 +363,8 @@ module tb_csr
       return;
     end
     write_expect.push_back(OKAY);
+    // EGRESS_LATENCY of a port whose ONE_STEP_ENABLE bit is set keeps its value
+    if (is_egress_latency(addr) && model[16'h64][(addr-16'h0100)/32]) return;
     case (info.kind)
       K_RW: model[addr] = merge(model[addr], data, strobe) & info.mask;
       K_PDCFG: if (strobe[0]) model[addr] = {24'b0, data[7:0]};
@@ -1019,6 +1025,7 @@ module tb_csr
   endtask
 
   task automatic test_simultaneous();
+    write_ok(16'h0064, 0);
     same_cycle(16'h0050, 32'hA5A5_0001);
     same_cycle(16'h0104, 32'h0BAD_F00D);
     same_cycle(16'h0404, 32'h0000_0011);
@@ -1050,6 +1057,53 @@ module tb_csr
       end
     join
     wait_quiet(8);
+    check_regs_image();
+  endtask
+
+  // EGRESS_LATENCY writes while the port's ONE_STEP_ENABLE bit is set are
+  // ignored, whatever the strobes, and take effect again once it is cleared
+  task automatic test_latency_hold();
+    logic [31:0] value;
+    logic [31:0] held[NP];
+    logic [31:0] enable;
+    logic [ 1:0] resp;
+    write_ok(16'h0064, 0);
+    for (int p = 0; p < NP; p++) begin
+      held[p] = 32'h1000_0000 + 32'(p * 32'h0101);
+      write_ok(16'(16'h0104 + 32 * p), held[p]);
+    end
+
+    // Every other port in one-step, then each port by itself
+    for (int round = 0; round < NP + 1; round++) begin
+      enable = round == 0 ? 32'h5555_5555 & bits(NP) : 32'h1 << (round - 1);
+      write_ok(16'h0064, enable);
+      for (int p = 0; p < NP; p++) begin
+        logic [31:0] data;
+        logic [ 3:0] strobe;
+        data   = $urandom;
+        strobe = round == 0 ? 4'hF : 4'($urandom_range(1, 15));
+        axi_write(16'(16'h0104 + 32 * p), data, strobe, resp);
+        if (resp !== OKAY) fail($sformatf("EGRESS_LATENCY write of port %0d: response %b", p, resp));
+        if (!enable[p]) held[p] = merge(held[p], data, strobe);
+        read_value(16'(16'h0104 + 32 * p), value);
+        if (value !== held[p])
+          fail($sformatf("EGRESS_LATENCY of port %0d with enable %h: %h, expected %h", p, enable,
+                         value, held[p]));
+      end
+      wait_quiet(4);
+      for (int p = 0; p < NP; p++) begin
+        if (regs.egress_latency[p] !== held[p])
+          fail($sformatf("regs.egress_latency[%0d] %h, expected %h", p, regs.egress_latency[p],
+                         held[p]));
+      end
+    end
+
+    // The same write is taken once the bit is cleared
+    write_ok(16'h0064, 0);
+    axi_write(16'h0104, 32'hCAFE_0001, 4'hF, resp);
+    read_value(16'h0104, value);
+    if (value !== 32'hCAFE_0001) fail($sformatf("EGRESS_LATENCY after one-step off: %h", value));
+    wait_quiet(4);
     check_regs_image();
   endtask
 
@@ -1245,6 +1299,7 @@ module tb_csr
       test_simultaneous();
       backpressure = 2;
     end
+    if (name == "latency_hold" || name == "all") test_latency_hold();
     if (name == "counters" || name == "all") test_counters();
     if (name == "irq" || name == "all") test_irq();
     if (name == "reset" || name == "all") test_reset_midway();
