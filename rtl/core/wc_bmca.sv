@@ -99,7 +99,9 @@ module wc_bmca
       pdcfg_rsp_valid <= pdcfg_take && !pdcfg.write;
       if (pdcfg_take && !pdcfg.write) begin
         pdcfg_rsp <= '0;
-        pdcfg_rsp.rdata <= pdcfg_hit ? {6'b0, desired[pdcfg.domain][pdcfg.port]} : 8'h00;
+        if (32'(pdcfg.port) < NP) begin
+          if (pdcfg_hit) pdcfg_rsp.rdata <= {6'b0, desired[pdcfg.domain][pdcfg.port]};
+        end
       end
     end
   end
@@ -423,12 +425,22 @@ module wc_bmca
     end
   end
 
+  // Received port's flags. Each read is guarded by the port range, so that a
+  // port index past the tables reads as zero.
+  logic rx_port_up;
+  logic rx_signal_ok;
+  logic rx_neighbor;
+
+  assign rx_port_up   = 32'(rx_port) < NP && port_up[rx_port];
+  assign rx_signal_ok = 32'(rx_port) < NP && signal_ok[rx_domain][rx_port];
+  assign rx_neighbor  = 32'(rx_port) < NP && neighbor[rx_domain][rx_port];
+
   // Neighbor flags: set by a gPTP-capable TLV, cleared by its timeout and by a
   // loss of the port or domain
   always_comb begin
     neighbor_next = neighbor & ~tmr_hit & signal_ok;
-    if (sig_take && port_up[rx_port] && tlv_ok) begin
-      neighbor_next[rx_domain][rx_port] = signal_ok[rx_domain][rx_port];
+    if (sig_take && rx_port_up && tlv_ok) begin
+      neighbor_next[rx_domain][rx_port] = rx_signal_ok;
     end
   end
 
@@ -461,7 +473,7 @@ module wc_bmca
         top_evt_valid <= 1'b1;
         top_evt.port <= rx_port;
         top_evt.msg_type <= MSG_SIGNALING;
-        if (!port_up[rx_port]) begin
+        if (!rx_port_up) begin
           top_evt.kind   <= CNT_DISCARD;
           top_evt.reason <= RSN_NOT_CAPABLE;
         end else if (!tlv_ok) begin
@@ -470,8 +482,8 @@ module wc_bmca
         end else begin
           top_evt.kind <= CNT_RX;
           top_evt.reason <= RSN_NONE;
-          restart_pending[rx_domain][rx_port] <= signal_ok[rx_domain][rx_port];
-          if (!neighbor[rx_domain][rx_port] && signal_ok[rx_domain][rx_port]) begin
+          restart_pending[rx_domain][rx_port] <= rx_signal_ok;
+          if (!rx_neighbor && rx_signal_ok) begin
             neighbor_irq <= 1'b1;
           end
         end
@@ -566,6 +578,8 @@ module wc_bmca
       rx_valid |-> rx.msg_type inside {MSG_ANNOUNCE, MSG_SIGNALING});
   a_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rx_ready |-> rx_valid);
+  a_rx_port :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> 32'(rx.port) < NP);
   for (genvar p = 0; p < NP; p++) begin : g_port_assert
     logic [ND-1:0] enabled_somewhere;
     for (genvar d = 0; d < ND; d++) begin : g_domain

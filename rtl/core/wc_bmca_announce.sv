@@ -67,7 +67,7 @@ module wc_bmca_announce
     rx_own = rx.source_port_id.clock_identity == regs.clock_identity;
     rx_loop = body.path_loop;
     rx_steps = body.steps_removed >= 16'd255;
-    rx_incapable = !capable[rx.domain][rx.port];
+    rx_incapable = !(32'(rx.port) < NP && capable[rx.domain][rx.port]);
     if (rx_own) rx_reason = RSN_OWN;
     else if (rx_loop) rx_reason = RSN_LOOP;
     else if (rx_steps) rx_reason = RSN_STEPS_REMOVED;

@@ -107,13 +107,18 @@ module wc_bmca_path
   logic [     255:0] entry_word;
   logic [BANK_W-1:0] target_bank;
 
+  // Guarded by the port range, so that a port index past the table reads zero
+  logic              entry_slave;
+
+  assign entry_slave = 32'(entry.port) < NP && slave_any[entry.port];
+
   always_comb begin
     lane = entry.index[1:0];
     beat = {(entry.index == 8'd0) ? 16'h0000 : carry, entry.clock_identity[63:16]};
     own_beat = {entry.clock_identity[15:0], clock_identity[63:16]};
     // A kept stream's bank is reused by the next stream
     target_bank = (capture || (kept && !consume)) ? capture_bank : free_bank;
-    start = entry_valid && entry.index == 8'd0 && slave_any[entry.port] && !flush &&
+    start = entry_valid && entry.index == 8'd0 && entry_slave && !flush &&
         (!capture || entry.port == capture_port) &&
         (capture || (kept && !consume) || free_found);
     follow = entry_valid && capture && entry.port == capture_port &&
@@ -296,6 +301,8 @@ module wc_bmca_path
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
+  a_entry_port :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_valid |-> 32'(entry.port) < NP);
   a_no_write_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_entry && flush));
   a_bank_free :

@@ -224,12 +224,13 @@ module wc_bmca_seq
       .pick_port      (pick_port)
   );
 
-  // A picked request that no longer applies is dropped without a frame
+  // A picked request that no longer applies is dropped without a frame. Both
+  // reads are guarded by the port range.
   logic announce_applies;
   logic signaling_applies;
-  assign announce_applies = port_role[pick_domain][pick_port] == ROLE_MASTER &&
-      !path_wait[pick_domain];
-  assign signaling_applies = signal_ok[pick_domain][pick_port];
+  assign announce_applies = 32'(pick_port) < NP &&
+      (port_role[pick_domain][pick_port] == ROLE_MASTER && !path_wait[pick_domain]);
+  assign signaling_applies = 32'(pick_port) < NP && signal_ok[pick_domain][pick_port];
 
   // Slave of a domain in either mode
   logic [ND-1:0]             has_slave;
@@ -626,6 +627,9 @@ module wc_bmca_seq
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
+  a_pick_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_announce || pick_signaling |-> 32'(pick_port) < NP);
   a_restart_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       restart_valid && !restart_ready |=> restart_valid && $stable(

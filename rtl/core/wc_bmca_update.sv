@@ -78,10 +78,16 @@ module wc_bmca_update
   wc_bmca_vector_t        port_master;
   logic            [15:0] gm_steps;
 
+  // The selection sweep looks at the port one behind it
+  logic [PORT_W-1:0] candidate_port;
+
+  assign candidate_port = sweep - 1'b1;
+
   always_comb begin
-    candidate = stored_vector(entry, sweep - 1'b1);
+    candidate = stored_vector(entry, candidate_port);
     candidate.steps_removed = entry.steps_removed + 16'd1;
-    candidate_ok = entry.info == INFO_RECEIVED && capable[domain][sweep-1'b1] && candidate < best;
+    candidate_ok = 32'(candidate_port) < NP &&
+        (entry.info == INFO_RECEIVED && capable[domain][candidate_port] && candidate < best);
     gm_steps = best_self ? 16'd0 : best.steps_removed;
     port_vector = stored_vector(entry, sweep);
     port_master = master_vector(best.root, gm_steps, regs.clock_identity, sweep);
@@ -92,7 +98,7 @@ module wc_bmca_update
   always_comb begin
     sweep_info = INFO_MINE;
     sweep_role = ROLE_MASTER;
-    if (!capable[domain][sweep]) begin
+    if (!(32'(sweep) < NP && capable[domain][sweep])) begin
       sweep_role = ROLE_DISABLED;
       sweep_info = INFO_DISABLED;
     end else if (!best_self && sweep == best_port) begin
@@ -133,7 +139,7 @@ module wc_bmca_update
       if (select && candidate_ok) begin
         best_held <= best_t'(candidate >> 16);
         best_self <= 1'b0;
-        best_port <= sweep - 1'b1;
+        best_port <= candidate_port;
       end
 
       if (record_read) gm_differs <= record != gm_identity;
@@ -171,6 +177,10 @@ module wc_bmca_update
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
+  a_candidate_port :
+  assert property (@(posedge clk) disable iff (!rst_n) select |-> 32'(candidate_port) < NP);
+  a_role_port :
+  assert property (@(posedge clk) disable iff (!rst_n) role_write |-> 32'(sweep) < NP);
   a_slave_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) finish && !best_self |-> 32'(best_port) < NP);
   a_commit_slave :

@@ -88,7 +88,7 @@ module wc_bmca_work
       d = 32'(last_update) + 1 + 32'(i);
       if (d >= ND) d = d - ND;
       if (d >= ND) d = d - ND;
-      if (update_pending[d]) update_domain = DOMAIN_W'(d);
+      if (d < ND && update_pending[d]) update_domain = DOMAIN_W'(d);
     end
     pick_sync_age   = sync_age_pending != '0;
     sync_age_domain = '0;

@@ -99,17 +99,25 @@ module wc_csr
     else run <= 1'b1;
   end
 
-  // Channel state per owner, indexed by owner_e
-  logic [NUM_OWNERS-1:0] rd_wants;
-  logic [NUM_OWNERS-1:0] rd_waiting;
-  logic [NUM_OWNERS-1:0] wr_wants;
-  logic [NUM_OWNERS-1:0] rd_taken;
-  logic [NUM_OWNERS-1:0] wr_taken;
-  logic [NUM_OWNERS-1:0] rsp_valid;
-  logic [DATA_W-1:0] rsp_data[NUM_OWNERS];
+  // Channel state per owner, indexed by owner_e. What is read by the held
+  // owner index has an entry for every code of owner_e, the spare ones zero,
+  // so that no read can pass the end.
+  localparam int unsigned OWNER_SLOTS = 1 << $bits(owner_e);
+
+  logic [ NUM_OWNERS-1:0] rd_wants;
+  logic [ NUM_OWNERS-1:0] rd_waiting;
+  logic [ NUM_OWNERS-1:0] wr_wants;
+  logic [OWNER_SLOTS-1:0] rd_taken;
+  logic [OWNER_SLOTS-1:0] wr_taken;
+  logic [OWNER_SLOTS-1:0] rsp_valid;
+  logic [     DATA_W-1:0] rsp_data  [OWNER_SLOTS];
+
+  assign rd_taken[OWNER_SLOTS-1:NUM_OWNERS] = '0;
+  assign wr_taken[OWNER_SLOTS-1:NUM_OWNERS] = '0;
 
   always_comb begin
     rsp_valid = '0;
+    for (int o = 0; o < OWNER_SLOTS; o++) rsp_data[o] = '0;
     rsp_valid[OWNER_BMCA] = bmca_pdcfg_rsp_valid;
     rsp_valid[OWNER_MSG] = msg_pdcfg_rsp_valid;
     rsp_valid[OWNER_SERVO] = servo_ureg_rsp_valid;
@@ -486,9 +494,15 @@ module wc_csr
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !aw_full);
   a_one_owner_request :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_wants | rd_waiting));
+  a_write_owner_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_state == WR_OWNER |-> 32'(wr_owner) < NUM_OWNERS);
+  a_read_owner_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_state == RD_OWNER_REQ |-> 32'(rd_owner) < NUM_OWNERS);
   a_owner_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rsp_valid & ~(rd_taken | rd_waiting)) == '0);
+      (rsp_valid & ~(rd_taken | OWNER_SLOTS'(rd_waiting))) == '0);
   // verilator lint_on SYNCASYNCNET
 `endif
 
