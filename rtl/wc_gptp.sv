@@ -148,8 +148,11 @@ module wc_gptp
   logic stamp_valid[NP];
   wc_tx_stamp_t stamp[NP];
   logic stamp_ready[NP];
-  logic slot_busy[NP];
+  logic slot_valid[NP];
+  wc_onestep_slot_t slot[NP];
   logic slot_ready[NP];
+  logic slot_busy[NP];
+  logic slot_clear[NP];
   logic fallback_pulse[NP];
 
   // Port data in the common 64-bit form; GMII uses byte 0
@@ -205,10 +208,6 @@ module wc_gptp
     assign xgmii_txc_out[x] = port_txc_out[NG+x];
   end
 
-  // One-step slots are loaded by the one-step prepare, which is not built yet
-  wc_onestep_slot_t idle_slot;
-  assign idle_slot = '0;
-
   for (genvar p = 0; p < NP; p++) begin : g_port
     localparam bit IS_XGMII = p >= NG;
 
@@ -251,9 +250,10 @@ module wc_gptp
         .stamp_valid         (stamp_valid[p]),
         .stamp               (stamp[p]),
         .stamp_ready         (stamp_ready[p]),
-        .slot_valid          (1'b0),
-        .slot                (idle_slot),
+        .slot_valid          (slot_valid[p]),
+        .slot                (slot[p]),
         .slot_ready          (slot_ready[p]),
+        .slot_clear          (slot_clear[p]),
         .slot_busy           (slot_busy[p]),
         .tx_up               (tx_up[p]),
         .fallback_count_pulse(fallback_pulse[p])
@@ -426,26 +426,17 @@ module wc_gptp
   logic servo_valid;
   wc_servo_sample_t servo;
 
-  // One-step transmit also needs the slot loading in wc_msg, which is not
-  // built, so the relay sees every port as two-step until it is
-  wc_regs_t sync_regs;
-
   // Domain clock anchors, also read by the relay for the Syncs it originates
   wc_vclk_anchor_t anchor[ND];
   logic anchor_valid[ND];
   logic anchor_changed[ND];
-
-  always_comb begin
-    sync_regs = regs;
-    sync_regs.one_step_enable = '0;
-  end
 
   wc_sync #(
       .CFG(CFG)
   ) u_sync (
       .clk             (clk),
       .rst_n           (core_rst_n),
-      .regs            (sync_regs),
+      .regs            (regs),
       .port_up         (port_up_vec),
       .port_role       (port_role),
       .as_capable      (as_capable_vec),
@@ -592,6 +583,12 @@ module wc_gptp
       .stamp_valid       (stamp_valid),
       .stamp             (stamp),
       .stamp_ready       (stamp_ready),
+      .count             (count),
+      .slot_valid        (slot_valid),
+      .slot              (slot),
+      .slot_ready        (slot_ready),
+      .slot_busy         (slot_busy),
+      .slot_clear        (slot_clear),
       .m_axis_tdata      (msg_m_axis_tdata),
       .m_axis_tkeep      (msg_m_axis_tkeep),
       .m_axis_tlast      (msg_m_axis_tlast),
@@ -736,6 +733,7 @@ module wc_gptp
       .port_up             (port_up),
       .as_capable          (as_capable),
       .port_role           (port_role),
+      .slot_loading        (slot_valid),
       .irq                 (irq)
   );
 
@@ -868,9 +866,9 @@ module wc_gptp
 
   for (genvar p = 0; p < NP; p++) begin : g_unused
     if (p < NG) begin : g_gmii
-      assign unused_port[p] = ^{slot_busy[p], slot_ready[p], port_txc_out[p], port_txd_out[p][63:8]};
+      assign unused_port[p] = ^{port_txc_out[p], port_txd_out[p][63:8]};
     end else begin : g_xgmii
-      assign unused_port[p] = ^{slot_busy[p], slot_ready[p], port_tx_en_out[p], port_tx_er_out[p]};
+      assign unused_port[p] = ^{port_tx_en_out[p], port_tx_er_out[p]};
     end
   end
 

@@ -85,9 +85,10 @@ module wc_csr
     input  logic      tio_ureg_rsp_valid,
     input  ureg_rsp_t tio_ureg_rsp,
 
-    input logic         port_up   [NP],
-    input logic         as_capable[NP],
+    input logic         port_up     [NP],
+    input logic         as_capable  [NP],
     input wc_role_vec_t port_role,
+    input logic         slot_loading[NP],
 
     output logic irq
 );
@@ -444,6 +445,7 @@ module wc_csr
       .port_up        (port_up),
       .as_capable     (as_capable),
       .port_role      (port_role),
+      .slot_loading   (slot_loading),
       .irq            (irq)
   );
 

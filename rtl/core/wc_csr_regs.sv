@@ -41,9 +41,10 @@ module wc_csr_regs
 
     input logic [NUM_IRQ-1:0] irq_set[NUM_IRQ_SRC],
 
-    input logic         port_up   [NP],
-    input logic         as_capable[NP],
+    input logic         port_up     [NP],
+    input logic         as_capable  [NP],
     input wc_role_vec_t port_role,
+    input logic         slot_loading[NP],
 
     output logic irq
 );
@@ -228,11 +229,12 @@ module wc_csr_regs
               ingress_latency[p] <= merge(ingress_latency[p], wr_data, wr_strb);
           end
         end
-        // The one-step slot of a port carries this value across a clock
-        // crossing without a copy, so it is held while the port may load one
+        // A port's one-step slot carries this value across a clock crossing
+        // without a copy, so it is held while the port may start a load, and
+        // while a load started before ONE_STEP_ENABLE was cleared is in flight
         REG_EGRESS_LATENCY: begin
           for (int p = 0; p < NP; p++) begin
-            if (wr_port == PORT_INDEX_W'(p) && !one_step_enable[p])
+            if (wr_port == PORT_INDEX_W'(p) && !one_step_enable[p] && !slot_loading[p])
               egress_latency[p] <= merge(egress_latency[p], wr_data, wr_strb);
           end
         end

@@ -68,6 +68,7 @@ module tb_csr
   logic port_up[NP];
   logic as_capable[NP];
   wc_role_vec_t port_role;
+  logic slot_loading[NP] = '{default: 1'b0};
   logic irq;
 
   wc_csr #(
@@ -131,6 +132,7 @@ module tb_csr
       .port_up             (port_up),
       .as_capable          (as_capable),
       .port_role           (port_role),
+      .slot_loading        (slot_loading),
       .irq                 (irq)
   );
 
@@ -364,7 +366,9 @@ module tb_csr
     end
     write_expect.push_back(OKAY);
     // EGRESS_LATENCY of a port whose ONE_STEP_ENABLE bit is set keeps its value
-    if (is_egress_latency(addr) && model[16'h64][(addr-16'h0100)/32]) return;
+    if (is_egress_latency(addr) &&
+        (model[16'h64][(addr-16'h0100)/32] || slot_loading[(addr-16'h0100)/32]))
+      return;
     case (info.kind)
       K_RW: model[addr] = merge(model[addr], data, strobe) & info.mask;
       K_PDCFG: if (strobe[0]) model[addr] = {24'b0, data[7:0]};
@@ -1097,6 +1101,25 @@ module tb_csr
                          held[p]));
       end
     end
+
+    // With one-step off, a load still in flight holds the value too
+    write_ok(16'h0064, 0);
+    for (int round = 0; round < 4; round++) begin
+      @(negedge clk);
+      for (int p = 0; p < NP; p++) slot_loading[p] = round == 0 ? p % 2 == 1 : 1'($urandom);
+      for (int p = 0; p < NP; p++) begin
+        logic [31:0] data;
+        data = $urandom;
+        axi_write(16'(16'h0104 + 32 * p), data, 4'hF, resp);
+        if (!slot_loading[p]) held[p] = data;
+        read_value(16'(16'h0104 + 32 * p), value);
+        if (value !== held[p])
+          fail($sformatf("EGRESS_LATENCY of port %0d with a load in flight %0b: %h, expected %h", p,
+                         slot_loading[p], value, held[p]));
+      end
+    end
+    @(negedge clk);
+    slot_loading = '{default: 1'b0};
 
     // The same write is taken once the bit is cleared
     write_ok(16'h0064, 0);
