@@ -260,13 +260,17 @@ no Follow_Up for it and counts it with reason ``RSN_ONESTEP_MISMATCH``.
 One-step slot
 ~~~~~~~~~~~~~
 
-The core loads the slot with ``slot_valid``, ``slot`` and ``slot_ready``. The
-slot crosses into the transmit clock through the held-register handshake, and
-the core must hold ``slot`` until ``slot_ready``, which comes once the shim
-holds the slot, two to three transmit and two to three core cycles after the
-request. ``slot_busy`` rises in the cycle after the load and falls three to
-four core cycles after the slot is released. A load is only started while ``slot_busy``
-is low and the transmit half is up. The shim uses these fields:
+The message engine loads the slot of every one-step port of a Sync from one
+shared prepare, so most of the slot is the same for every port. Only
+``sequence_id`` and ``latency`` are the port's own. The core loads the slot
+with ``slot_valid``, ``slot`` and ``slot_ready``. The slot crosses into the
+transmit clock through the held-register handshake, which keeps no copy, and
+the core must hold every bit of ``slot`` until ``slot_ready``. That comes once
+the shim holds the slot, two to three transmit and two to three core cycles
+after the request. ``slot_busy`` rises in the cycle after the load and falls
+three to four core cycles after the slot is released. A load is only started
+while ``slot_busy`` is low and the transmit half is up. The shim uses these
+fields:
 
 .. list-table::
    :header-rows: 1
@@ -279,7 +283,11 @@ is low and the transmit half is up. The shim uses these fields:
    * - ``sequence_id``
      - compared with bytes 44 and 45 after an insertion
    * - ``prepared``
-     - correction (ns x 2^16) for an SFD stamped at ``ref_count`` in lane 0
+     - shared correction (ns x 2^16) for an SFD stamped at ``ref_count`` in
+       lane 0, without the port's egress latency
+   * - ``latency``
+     - the port's ``EGRESS_LATENCY`` (signed ns x 2^16), sign-extended and
+       added to ``prepared`` as the slot takes the load
    * - ``step``
      - correction per count, bits 19:0, so below 16 ns per count
    * - ``ref_count``
@@ -289,6 +297,14 @@ is low and the transmit half is up. The shim uses these fields:
        4 ns
    * - ``domain``
      - not used
+
+The add of ``latency`` sits in the transmit clock, between the core's held
+slot register and the slot's accumulator, so it costs no flip-flop. Its path
+is timed as a crossing of one transmit period (see Slot crossing below).
+The latency is not scaled by the rate ratio, which leaves an error of the
+latency times the rate offset, 20 ps for 100 ns at 200 ppm. For example, a
+slot with ``prepared`` 0x0000_0012_3400_0000 and ``latency`` 0xFFEC_0000
+(-20 ns) starts at 0x0000_0012_33EC_0000.
 
 A loaded slot carries its prepared value forward in place. From
 ``ref_count`` on, every transmit cycle adds the count advance of that cycle
@@ -380,6 +396,19 @@ frame has taken, and also releases it. The clear goes through the same
 handshake after any load in flight, so the shim sees loads and clears in the
 order the core gave them. A clear does not affect a slot that a frame has
 already taken: that frame finishes with the correction it holds.
+
+Slot crossing
+~~~~~~~~~~~~~
+
+The request and acknowledge toggles of the slot handshake each pass a
+two-flop synchronizer, and the constraints give them one core period. The
+slot data has no synchronizer. The core holds it stable from the request
+until the answer, and the request toggle passes the transmit half's
+synchronizer before the slot takes the data, so at least one transmit period
+lies between the request reaching the synchronizer and the edge that takes
+the data. The constraints therefore limit every path from a core register into
+the slot's flops, the latency add included, to one transmit period (8 ns on
+GMII, 6.4 ns on XGMII), with no hold check.
 
 Resets
 ~~~~~~
@@ -533,9 +562,12 @@ before. The design review asks for 8.
 
 The transmit half is counted from a wrapper holding one GMII and one XGMII
 shim with the unit as synthesized (ASAP7 slow corner, core clock 2222 ps,
-transmit clocks 8000 and 6400 ps). The slot keeps ``prepared`` as its
-accumulator and ``ref_count`` as its moving reference, holds ``step`` and
-``lane_term`` at 20 and 18 bits, and the handshake keeps no copy of its own.
+transmit clocks 8000 and 6400 ps), by ``make synth TOP=wc_port_tx_pair
+FILELIST=syn/wc_port_tx_pair.f SDC=syn/wc_port_tx_pair.sdc``. The slot keeps
+``prepared`` as its accumulator and ``ref_count`` as its moving reference,
+holds ``step`` and ``lane_term`` at 20 and 18 bits, and the handshake keeps no
+copy of its own. The egress latency is added on the way in from the core's
+held slot, so it adds no flip-flop.
 Report rows are filled in place and hold the lane as one bit.
 
 .. list-table::

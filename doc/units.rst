@@ -95,7 +95,8 @@ Unit ports
    count_gray [19:0]
    clk, rst_n
    stamp_valid, stamp (wc_tx_stamp_t), stamp_ready        report FIFO read side
-   slot_valid, slot (wc_onestep_slot_t), slot_ready       one-step slot load, started while slot_busy is low
+   slot_valid, slot (wc_onestep_slot_t), slot_ready       one-step slot load, started while slot_busy is low,
+                                                          slot held until slot_ready
    slot_clear                                             core-domain pulse: drop the slot unless a frame took it
    slot_busy                                              core-domain level, from the load until the slot is released
    tx_up                                                  the transmit half is out of reset
@@ -154,9 +155,10 @@ arithmetic section of the specification.
    anchor [ND], anchor_valid [ND]                                        from wc_vclk
    cnt_valid, cnt, cnt_ready, irq_set
 
-``wc_msg #(CFG)``::
+``wc_msg #(CFG, slot_t)``::
 
    clk, rst_n, regs, port_up [NP], port_role, now (wc_time_t)
+   count [19:0]                                    from wc_lclk
    sync_tx_valid, sync_tx, sync_tx_ready           requests from wc_sync
    pdelay_tx_valid, pdelay_tx, pdelay_tx_ready     requests from wc_pdelay
    bmca_tx_valid, bmca_tx, bmca_tx_ready           requests from wc_bmca
@@ -168,6 +170,8 @@ arithmetic section of the specification.
    rpt (wc_tx_rpt_t), sync_rpt_valid, sync_rpt_ready, pdelay_rpt_valid, pdelay_rpt_ready,
        bmca_rpt_valid, bmca_rpt_ready
    stamp_valid [NP], stamp [NP] (wc_tx_stamp_t), stamp_ready [NP]
+   slot_valid [NP], slot [NP] (slot_t), slot_ready [NP]    one-step slot loads
+   slot_busy [NP], slot_clear [NP]                 slot state, and a pulse that drops a slot
    pt_rd_valid, pt_rd_domain, pt_rd_beat [7:0], pt_rd_ready, pt_rd_data [63:0]   path-trace beats
    pt_len [ND][7:0], pt_busy [ND]                  path length per domain, Announce held in a slot
    m_axis_tdata [NP][63:0], m_axis_tkeep [NP][7:0], m_axis_tlast [NP],
@@ -208,6 +212,7 @@ then asks again once ``tx_room`` of the port is high.
    msg_pdcfg_*, bmca_pdcfg_*                       per-port-domain window
    servo_ureg_*, vclk_ureg_*, tio_ureg_*           unit register windows
    port_up [NP], as_capable [NP], port_role        status registers
+   slot_loading [NP]                               a one-step slot load of the port is in flight
    irq
 
 ``wc_vclk #(CFG)``::
@@ -262,3 +267,42 @@ the pins, so the top must not synchronize it again.
 the domain's slave port) and ``gm_self [ND]``. ``gm_self [ND]`` of
 ``wc_bmca`` is a level that is high while this system is grandmaster of the
 domain, by the BMCA or by external configuration with no slave port.
+
+Top-level connections
+---------------------
+
+``wc_gptp`` connects the units by name. Besides the core reset synchronizer,
+the ``link_up`` synchronizer and the port-state register it holds no logic of
+its own. The one-step path is wired as follows, with no constant on any slot
+input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Signal
+     - Connection
+   * - ``slot_valid[p]``, ``slot[p]``, ``slot_clear[p]``
+     - from ``wc_msg`` to the transmit shim of port p
+   * - ``slot_ready[p]``, ``slot_busy[p]``
+     - from the transmit shim of port p to ``wc_msg``
+   * - ``count``
+     - binary cycle count of ``wc_lclk`` to ``wc_msg``, ``wc_sync`` and
+       ``wc_alu``
+   * - ``regs``
+     - the register image of ``wc_csr``, unchanged, to every unit, so
+       ``ONE_STEP_ENABLE`` reaches ``wc_sync`` and ``wc_msg`` as written
+   * - ``os_alu_req_*``, ``os_alu_rsp_*``
+     - the one-step prepare of ``wc_sync`` on the ALU's ``ALU_CLIENT_ONESTEP``
+       channel
+   * - ``slot_loading[p]`` of ``wc_csr``
+     - ``slot_valid[p]``, so that ``EGRESS_LATENCY`` of the port holds while
+       a load that may read it is in flight
+   * - ``fallback_count_pulse[p]``
+     - to the fallback counter of port p in ``wc_csr``
+
+``slot[p].latency`` is ``EGRESS_LATENCY`` of port p as the register image
+holds it, and the shim adds it to ``prepared`` as it takes the load. The
+message engine starts a load only while ``port_up[p]`` is high, and gives it
+up when ``port_up[p]`` falls, which it does whenever ``tx_up[p]`` falls,
+because ``port_up`` is a register of ``tx_up`` among others.

@@ -153,20 +153,24 @@ for {set p 0} {$p < $num_gmii + $num_xgmii} {incr p} {
   crossing $period -to [get_pins "g_port\[$p\].u_tx/u_toggle_sync/meta*/D"]
 }
 
-# The one-step slot handshake (wc_hs_reg) carries the slot command from the
-# core into the transmit half. Its data is held until acknowledged but must
-# arrive within one cycle of the request toggle, so both toggles get the core
-# period, the shorter of the two. The handshake keeps no destination copy and
-# the data crossing starts at the core's slot source, which nothing drives
-# yet. Names are spelled out because the layout reads a flat netlist. A
-# toggle that synthesis removed has no flop to constrain.
+# One-step slot of each transmit half. The handshake (wc_hs_reg) moves the
+# slot command from the core into the transmit clock, and its request and
+# acknowledge toggles get the core period, the shorter of the two. The
+# command's data is the message engine's held slot register, read by the
+# transmit half without a copy, and the egress latency is added to the
+# prepared correction on the way into the slot's flops. Its limit is one
+# period of the transmit clock. The core holds the data stable from the
+# request until the answer, and the request toggle passes the two-flop
+# synchronizer before the slot takes the data, so at least one transmit
+# period passes between the request reaching the synchronizer and the edge
+# that takes the data. For the same reason the path needs no hold check.
+# Names are spelled out because the layout reads a flat netlist.
 for {set p 0} {$p < $num_gmii + $num_xgmii} {incr p} {
+  set period [port_period $p]
   set handshake "g_port\[$p\].u_tx/u_slot_handshake"
   foreach sync {u_request_sync u_ack_sync} {
-    set toggle_pins [get_pins -quiet $handshake/$sync/meta*/D]
-    if {[llength $toggle_pins] > 0} {
-      crossing $core_period -to $toggle_pins
-    }
+    crossing $core_period -to [get_pins $handshake/$sync/meta*/D]
   }
   set_false_path -through [get_nets $handshake/both_rst_n]
+  crossing $period -from [get_clocks clk] -to [get_pins "g_port\[$p\].u_tx/u_slot/*/D"]
 }
