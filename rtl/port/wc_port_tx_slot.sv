@@ -80,7 +80,11 @@ module wc_port_tx_slot
 
   assign resume = state == ST_HOLD && window_end && !consume;
   assign accumulate = state == ST_RUN || resume;
-  assign drop = (state == ST_RUN || state == ST_HOLD) && (!core_up || (load_valid && load.clear));
+  // A frame that takes the slot in the cycle a clear or a core reset arrives
+  // keeps it. Dropping it there would free the slot for the next load while
+  // the frame still has its sequenceId to compare.
+  assign drop = (state == ST_RUN || state == ST_HOLD) && !(window_end && consume) &&
+      (!core_up || (load_valid && load.clear));
 
   // Egress latency joins the shared correction at the load. The command is
   // the core's held register, read without a copy, so the add sits on the
@@ -195,6 +199,9 @@ module wc_port_tx_slot
   a_load_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_valid && !load.clear && core_up |-> state == ST_EMPTY);
+  a_take_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_loaded && consume && !frame_close |=> state == ST_TAKEN);
   a_consume_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) consume |-> window_end);
   a_stays_caught_up :

@@ -471,8 +471,10 @@ module tb_port_tx #(
     if (f.expect_marked || f.reset_hit) return;
     if (f.expect_kind == EXPECT_EITHER) begin
       if (try_kind(f, EXPECT_INSERT, 0)) f.outcome = EXPECT_INSERT;
-      else if (try_kind(f, EXPECT_FALLBACK, 0)) f.outcome = EXPECT_FALLBACK;
-      else begin
+      else if (try_kind(f, EXPECT_FALLBACK, 0)) begin
+        f.outcome = EXPECT_FALLBACK;
+        fallbacks_expected++;
+      end else begin
         $error("frame %0d: neither the correction nor the fallback", f.id);
         void'(try_kind(f, EXPECT_FALLBACK, 1));
         errors++;
@@ -898,6 +900,42 @@ module tb_port_tx #(
         end
       endcase
     end
+
+    // A clear that reaches the slot around the cycle in which the frame takes
+    // it, swept over that cycle. The slot's sequenceId differs from the
+    // frame's, and a slot with the frame's sequenceId is loaded as soon as
+    // slot_busy falls. The frame either falls back or takes the first slot
+    // and is marked bad at its sequenceId. It must never leave good with the
+    // first slot's correction.
+    for (int delay = XGMII ? 0 : 8; delay <= (XGMII ? 6 : 26); delay++) begin
+      tx_frame f;
+      slot_model_t s;
+      slot_model_t next;
+      logic [7:0] domain;
+      logic [15:0] sequence_id;
+      domain = 8'($urandom_range(0, 3));
+      sequence_id = 16'($urandom());
+      wait_line_idle();
+      s = random_slot(domain, sequence_id ^ 16'h0001, 3);
+      next = random_slot(domain, sequence_id, 3);
+      load_slot(s);
+      repeat (15) @(posedge tx_clk);
+      f = make_ptp(0, 76, 0, domain, sequence_id, 1, lane_pick());
+      f.expect_kind = EXPECT_EITHER;
+      f.slot = s;
+      send(f, min_gap());
+      wait_stamp(f);
+      repeat (delay) @(posedge tx_clk);
+      clear_slot();
+      while (slot_busy) @(posedge clk);
+      next.ref_count = int'(core_count);
+      load_slot(next);
+      wait_frame_done(f);
+      repeat (20) @(posedge clk);
+      if (slot_busy) clear_slot();
+      wait_slot_free(200);
+    end
+
     wait_line_idle();
     repeat (100) @(posedge clk);
     if (fallback_pulses != fallbacks_expected) begin
