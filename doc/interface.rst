@@ -566,8 +566,9 @@ load could be taken half old and half new and give a wrong correctionField.
 
 To avoid that, a write of ``EGRESS_LATENCY`` of port p is ignored while
 ``ONE_STEP_ENABLE`` bit p is set, and also while a slot load of port p is in
-flight. The write gets OKAY and the register reads back its old value. A load
-is only started while the bit is set, but one started just before the bit is
+flight, that is from the message engine's slot request to the shim's answer.
+The write gets OKAY and the register reads back its old value. A load is only
+started while the bit is set, but one started just before the bit is
 cleared runs on until the shim answers. That takes at most two handshakes
 across the port's clock crossing (a slot clear ahead of the load, then the
 load), so under 100 ns on GMII.
@@ -577,7 +578,8 @@ To change the latency of a one-step port, software clears its bit in
 if it did not take, and then sets the bit again. The port's Syncs go
 two-step in the meantime. For example, with port 3 in one-step, a write of
 0x0064_0000 (100 ns) to 0x0164 leaves the register at its old value. After
-``ONE_STEP_ENABLE`` bit 3 is cleared, the same write takes effect.
+``ONE_STEP_ENABLE`` bit 3 is cleared and any load of port 3 has been
+answered, the same write takes effect.
 
 Counters
 --------
