@@ -72,15 +72,14 @@ module wc_bmca_update
   assign gm_identity = best_self ? regs.clock_identity : best.root.gm_identity;
 
   // Candidate of the selection sweep and role of the role sweep
-  wc_bmca_vector_t        candidate;
-  logic                   candidate_ok;
-  wc_bmca_vector_t        port_vector;
-  wc_bmca_vector_t        port_master;
-  logic            [15:0] gm_steps;
+  wc_bmca_vector_t              candidate;
+  logic                         candidate_ok;
+  wc_bmca_vector_t              port_vector;
+  wc_bmca_vector_t              port_master;
+  logic            [      15:0] gm_steps;
+  logic            [PORT_W-1:0] candidate_port;
 
   // The selection sweep looks at the port one behind it
-  logic [PORT_W-1:0] candidate_port;
-
   assign candidate_port = sweep - 1'b1;
 
   always_comb begin

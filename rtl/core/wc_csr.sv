@@ -111,7 +111,7 @@ module wc_csr
   logic [OWNER_SLOTS-1:0] rd_taken;
   logic [OWNER_SLOTS-1:0] wr_taken;
   logic [OWNER_SLOTS-1:0] rsp_valid;
-  logic [     DATA_W-1:0] rsp_data  [OWNER_SLOTS];
+  logic [     DATA_W-1:0] rsp_data   [OWNER_SLOTS];
 
   assign rd_taken[OWNER_SLOTS-1:NUM_OWNERS] = '0;
   assign wr_taken[OWNER_SLOTS-1:NUM_OWNERS] = '0;

@@ -365,10 +365,12 @@ module tb_csr
       return;
     end
     write_expect.push_back(OKAY);
-    // EGRESS_LATENCY of a port whose ONE_STEP_ENABLE bit is set keeps its value
-    if (is_egress_latency(addr) &&
-        (model[16'h64][(addr-16'h0100)/32] || slot_loading[(addr-16'h0100)/32]))
-      return;
+    // EGRESS_LATENCY keeps its value while one-step is on or a load is in flight
+    if (is_egress_latency(addr)) begin
+      int port;
+      port = (addr - 16'h0100) / 32;
+      if (model[16'h64][port] || slot_loading[port]) return;
+    end
     case (info.kind)
       K_RW: model[addr] = merge(model[addr], data, strobe) & info.mask;
       K_PDCFG: if (strobe[0]) model[addr] = {24'b0, data[7:0]};
@@ -1070,7 +1072,7 @@ module tb_csr
     logic [31:0] value;
     logic [31:0] held[NP];
     logic [31:0] enable;
-    logic [ 1:0] resp;
+    logic [1:0] resp;
     write_ok(16'h0064, 0);
     for (int p = 0; p < NP; p++) begin
       held[p] = 32'h1000_0000 + 32'(p * 32'h0101);
@@ -1087,18 +1089,16 @@ module tb_csr
         data   = $urandom;
         strobe = round == 0 ? 4'hF : 4'($urandom_range(1, 15));
         axi_write(16'(16'h0104 + 32 * p), data, strobe, resp);
-        if (resp !== OKAY) fail($sformatf("EGRESS_LATENCY write of port %0d: response %b", p, resp));
+        if (resp !== OKAY) fail($sformatf("port %0d latency write response %b", p, resp));
         if (!enable[p]) held[p] = merge(held[p], data, strobe);
         read_value(16'(16'h0104 + 32 * p), value);
         if (value !== held[p])
-          fail($sformatf("EGRESS_LATENCY of port %0d with enable %h: %h, expected %h", p, enable,
-                         value, held[p]));
+          fail($sformatf("port %0d latency %h, expected %h", p, value, held[p]));
       end
       wait_quiet(4);
       for (int p = 0; p < NP; p++) begin
         if (regs.egress_latency[p] !== held[p])
-          fail($sformatf("regs.egress_latency[%0d] %h, expected %h", p, regs.egress_latency[p],
-                         held[p]));
+          fail($sformatf("port %0d latency image %h", p, regs.egress_latency[p]));
       end
     end
 
@@ -1114,8 +1114,7 @@ module tb_csr
         if (!slot_loading[p]) held[p] = data;
         read_value(16'(16'h0104 + 32 * p), value);
         if (value !== held[p])
-          fail($sformatf("EGRESS_LATENCY of port %0d with a load in flight %0b: %h, expected %h", p,
-                         slot_loading[p], value, held[p]));
+          fail($sformatf("port %0d latency %h, expected %h (load)", p, value, held[p]));
       end
     end
     @(negedge clk);
