@@ -38,7 +38,8 @@ the unit interfaces, and a request is taken in the cycle where ready is high.
      - sets the Sync flag of (port, domain) on every masked port and clears it
        on every other port; stores ``ref_id`` as the domain's Sync ref_id
      - same cycle, unless a port that would count a discard still holds its
-       previous Sync discard event, or the ref_id of another domain's Sync
+       previous Sync discard event, a held Sync discard has the other reason
+       (the ports share one reason), or the ref_id of another domain's Sync
        request still waits for its write
    * - ``wc_sync``, ``TXK_SYNC``, ``cancel`` = 1
      - ``port_mask``
@@ -152,8 +153,9 @@ wait on the ports. That is three builder jobs of at most seven steps, its own
 five-step build, up to four cycles of RAM arbitration at each of three job
 starts, and the sequenceId reads of two one-step loads. Under full flag
 load (Syncs of four domains to all ten ports back to back, Pdelay_Resp on
-every port) the ``msg_bmca_load`` unit test measured at most 24 cycles from
-offer to ``bmca_tx_ready``. Before this turn the request waited for a cycle
+every port, flags waiting at 51 and 52 of the 60 offers) the
+``msg_bmca_load`` unit test (``make test``, seeds 1 and 2) measured at most 26
+cycles from offer to ``bmca_tx_ready``. Before this turn the request waited for a cycle
 with no flag on any port, which steady flag traffic never gives.
 
 Frames
@@ -469,15 +471,15 @@ once: their flags are set unmarked when the loads start. A one-step request
 withdraws nothing outside its mask, because ``wc_sync`` sends the two-step
 master ports of the same Sync their own two-step request.
 
-.. list-table:: A port of the mask is sent two-step at once when
+.. list-table:: A port of the mask is not loaded when
    :header-rows: 1
 
    * - Condition
      - Reason
+   * - ``port_up[m]`` is low
+     - nothing is sent on the port, as for any request
    * - ``regs.one_step_enable[m]`` is clear
      - one-step transmit is off for the port
-   * - ``port_up[m]`` is low
-     - no flag is set either, as for any request
    * - ``port_role[domain][m]`` is not ``ROLE_MASTER``
      - the port left the master role after ``wc_sync`` raised the request
    * - ``slot_busy[m]`` is high, or the port's previous one-step Sync has not
@@ -487,9 +489,11 @@ master ports of the same Sync their own two-step request.
    * - ``(ref_count - count) mod 2^20`` is below 16 or at least 2^19
      - the reference count is too close or already passed
 
+Every port of the mask that is up and not loaded is sent two-step at once.
 ``count`` is the binary cycle count of ``wc_lclk``. The loads start only when
-no Sync of the request's domain is picked, waiting for the builder or being
-built, so the sequenceId read for a port is the one its frame is built with.
+no Sync of the request's domain for a port of its mask waits for the builder
+or is being built, and such Syncs are not picked while the request waits, so
+the sequenceId read for a port is the one its frame is built with.
 
 .. list-table:: Slot of port ``m``
    :header-rows: 1
@@ -505,8 +509,8 @@ built, so the sequenceId read for a port is the one its frame is built with.
    * - ``latency``
      - ``regs.egress_latency[m]``
 
-Every bit is held until ``slot_ready[m]``. The body is held by the request
-itself, and ``wc_csr`` ignores a write of a port's egress latency while its
+Every bit is held until ``slot_ready[m]``, or for a given-up load until the
+request is taken (below). The body is held by the request itself, and ``wc_csr`` ignores a write of a port's egress latency while its
 one-step transmit is on. The shim adds ``latency`` to ``prepared`` unscaled by
 the rate ratio, which leaves an error of the latency times the rate offset
 (``L x (rateRatio - 1)``): 20 ps for 100 ns of latency at 200 ppm, and below
