@@ -80,7 +80,18 @@ module wc_port_tx_slot
 
   assign resume = state == ST_HOLD && window_end && !consume;
   assign accumulate = state == ST_RUN || resume;
-  assign drop = (state == ST_RUN || state == ST_HOLD) && (!core_up || (load_valid && load.clear));
+  // A frame that takes the slot in the cycle a clear or a core reset arrives
+  // keeps it. Dropping it there would free the slot for the next load while
+  // the frame still has its sequenceId to compare.
+  assign drop = (state == ST_RUN || state == ST_HOLD) && !(window_end && consume) &&
+      (!core_up || (load_valid && load.clear));
+
+  // Egress latency joins the shared correction at the load. The command is
+  // the core's held register, read without a copy, so the add sits on the
+  // crossing and its timing limit is the one the handshake gives the data.
+  wc_dur_t loaded_prepared;
+
+  assign loaded_prepared = load.prepared + {{32{load.latency[31]}}, load.latency};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,7 +112,7 @@ module wc_port_tx_slot
         ST_EMPTY: begin
           if (load_valid && !load.clear && core_up) begin
             state         <= ST_RUN;
-            prepared      <= load.prepared;
+            prepared      <= loaded_prepared;
             step          <= load.step;
             base          <= load.ref_count;
             domain_number <= load.domain_number;
@@ -188,6 +199,9 @@ module wc_port_tx_slot
   a_load_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_valid && !load.clear && core_up |-> state == ST_EMPTY);
+  a_take_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_loaded && consume && !frame_close |=> state == ST_TAKEN);
   a_consume_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) consume |-> window_end);
   a_stays_caught_up :
