@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Runs the proofs of dv/formal, then checks that each listed fault breaks its proof."""
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -67,6 +68,14 @@ FAULTS = [
 
 SIM_SEEDS = [2, 3]
 
+# Statuses that sby writes; anything else is an unparsed result
+STATUSES = ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+
+# Wall-clock limit of one sby run, after which it counts as undecided
+SBY_LIMIT = 1800
+
+TOOLS = ("sby", "yosys", "yosys-abc", "yices-smt2", "poppy")
+
 # Simulation test of each proof file
 SIMS = {
     "sync_pairing": ("dv/formal/tb.f", "tb_fv_sync"),
@@ -79,10 +88,27 @@ def run_sby(cwd, sby, task, workdir):
     cmd = ["sby", "-f", "-d", str(workdir), f"dv/formal/{sby}.sby"] + ([task] if task else [])
     start = time.time()
     with open(str(workdir) + ".log", "w") as log:
-        subprocess.run(cmd, cwd=cwd, env=ENV, stdout=log, stderr=subprocess.STDOUT)
+        try:
+            subprocess.run(cmd, cwd=cwd, env=ENV, stdout=log, stderr=subprocess.STDOUT,
+                           timeout=SBY_LIMIT)
+        except subprocess.TimeoutExpired:
+            return "TIMEOUT", time.time() - start
+    return read_status(workdir, str(workdir) + ".log"), time.time() - start
+
+
+def read_status(workdir, log_path):
+    """The status file and the closing line of the log must agree, or the run counts as an error."""
     status_file = Path(workdir) / "status"
-    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-    return status, time.time() - start
+    if not status_file.exists():
+        return "ERROR"
+    words = status_file.read_text().split()
+    status = words[0] if words else "UNPARSED"
+    if status not in STATUSES:
+        return "UNPARSED"
+    done = [line for line in Path(log_path).read_text().splitlines() if "DONE (" in line]
+    if status == "PASS" and not (done and "DONE (PASS, rc=0)" in done[-1]):
+        return "UNPARSED"
+    return status
 
 
 def proof(item):
@@ -120,6 +146,13 @@ def fault(row):
 
 def main():
     what = sys.argv[1] if len(sys.argv) > 1 else "all"
+    if what not in ("all", "proofs", "faults"):
+        print(f"formal: unknown step {what}")
+        return 1
+    missing = [tool for tool in TOOLS if shutil.which(tool) is None]
+    if missing:
+        print(f"formal: missing {' '.join(missing)}, nothing proved")
+        return 1
     OUT.mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("JOBS", os.cpu_count() or 4))
     failures = 0
@@ -139,7 +172,9 @@ def main():
                 print(f"fault {name:28s} proof {status:8s} {sims}")
                 failures += not broken or (sims != "" and not sims.startswith(f"{len(SIM_SEEDS)}/"))
 
-    print(f"formal: {failures} failing, {time.time() - start:.0f} s")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"formal: {failures} failing, {time.time() - start:.0f} s, "
+          f"CPU {usage.ru_utime + usage.ru_stime:.0f} s with {jobs} jobs")
     return 1 if failures else 0
 
 
