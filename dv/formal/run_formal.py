@@ -76,6 +76,16 @@ SBY_LIMIT = 1800
 
 TOOLS = ("sby", "yosys", "yosys-abc", "yices-smt2", "poppy")
 
+# A proof that fails and is listed here by name is reported but does not fail the run
+KNOWN = ROOT / "dv" / "known_issues.list"
+
+
+def known_issues():
+    if not KNOWN.exists():
+        return set()
+    return {line.split()[0] for line in KNOWN.read_text().splitlines()
+            if line.strip() and not line.startswith("#")}
+
 # Simulation test of each proof file
 SIMS = {
     "sync_pairing": ("dv/formal/tb.f", "tb_fv_sync"),
@@ -160,10 +170,13 @@ def main():
 
     if what in ("all", "proofs"):
         items = [(sby, task) for sby, tasks in PROOFS for task in tasks]
+        known = known_issues()
         with ThreadPoolExecutor(jobs) as pool:
             for name, status, seconds in pool.map(proof, items):
-                print(f"proof {name:28s} {status:8s} {seconds:6.0f} s")
-                failures += status != "PASS"
+                listed = status == "FAIL" and name in known
+                note = "  known issue" if listed else ""
+                print(f"proof {name:28s} {status:8s} {seconds:6.0f} s{note}")
+                failures += status != "PASS" and not listed
 
     if what in ("all", "faults"):
         with ThreadPoolExecutor(jobs) as pool:

@@ -1,0 +1,142 @@
+// One-step slot harness: two transmit shims on one clock, fed by free GMII
+// frame sources, with the core side of the slot given as free inputs
+module fv_slot
+  import wc_pkg::*;
+#(
+    localparam int unsigned NP = 2
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 tx_rst_n,
+    input logic             [NP-1:0]            frame_start,
+    input logic             [NP-1:0]            frame_stop,
+    input logic             [NP-1:0][      7:0] frame_byte,
+    input logic                                 count_fast,
+    input logic             [NP-1:0]            slot_valid,
+    input wc_onestep_slot_t [NP-1:0]            slot,
+    input logic             [NP-1:0]            slot_clear,
+    input logic             [NP-1:0]            stamp_ready
+);
+
+  // LocalClock count, 3 or 4 counts a transmit cycle as at 125 MHz
+  logic [COUNT_W-1:0] count;
+  logic [COUNT_W-1:0] count_gray;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) count <= '0;
+    else count <= count + COUNT_W'(count_fast ? 4 : 3);
+  end
+
+  assign count_gray = count ^ (count >> 1);
+
+  // Shims and their lines
+  logic         [NP-1:0]      tx_en;
+  logic         [NP-1:0][7:0] txd;
+  logic         [NP-1:0]      in_frame;
+  logic         [NP-1:0][6:0] position;
+  logic         [NP-1:0][7:0] txd_out;
+  logic         [NP-1:0]      tx_en_out;
+  logic         [NP-1:0]      tx_er_out;
+  logic         [NP-1:0]      stamp_valid;
+  wc_tx_stamp_t [NP-1:0]      stamp;
+  logic         [NP-1:0]      slot_ready;
+  logic         [NP-1:0]      slot_busy;
+  logic         [NP-1:0]      tx_up;
+  logic         [NP-1:0]      fallback_count_pulse;
+
+  for (genvar m = 0; m < NP; m++) begin : g_line
+    fv_slot_line u_line (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .start    (frame_start[m]),
+        .stop     (frame_stop[m]),
+        .free_byte(frame_byte[m]),
+        .tx_en    (tx_en[m]),
+        .txd      (txd[m]),
+        .in_frame (in_frame[m]),
+        .position (position[m])
+    );
+  end
+
+  fv_slot_dut dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tx_rst_n            (tx_rst_n),
+      .count_gray          (count_gray),
+      .tx_en               (tx_en),
+      .txd                 (txd),
+      .txd_out             (txd_out),
+      .tx_en_out           (tx_en_out),
+      .tx_er_out           (tx_er_out),
+      .stamp_valid         (stamp_valid),
+      .stamp               (stamp),
+      .stamp_ready         (stamp_ready),
+      .slot_valid          (slot_valid),
+      .slot                (slot),
+      .slot_ready          (slot_ready),
+      .slot_clear          (slot_clear),
+      .slot_busy           (slot_busy),
+      .tx_up               (tx_up),
+      .fallback_count_pulse(fallback_count_pulse)
+  );
+
+  // Frame tracking and the shim properties
+  logic [NP-1:0] one_step_in;
+
+  for (genvar m = 0; m < NP; m++) begin : g_frame
+    fv_slot_frame u_frame (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_frame   (in_frame[m]),
+        .position   (position[m]),
+        .txd        (txd[m]),
+        .txd_out    (txd_out[m]),
+        .tx_er_out  (tx_er_out[m]),
+        .slot_valid (slot_valid[m]),
+        .slot       (slot[m]),
+        .one_step_in(one_step_in[m])
+    );
+  end
+
+  // Environment
+`ifdef FORMAL
+  logic first_cycle = 1'b1;
+  always_ff @(posedge clk) first_cycle <= 1'b0;
+  always_comb
+    if (first_cycle) begin
+      assume (!rst_n);
+      assume (!tx_rst_n);
+    end else begin
+      assume (rst_n);
+      assume (tx_rst_n);
+    end
+`endif
+
+  logic             [NP-1:0] load_waiting;
+  wc_onestep_slot_t [NP-1:0] load_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_waiting <= '0;
+      load_last    <= '0;
+    end else begin
+      load_waiting <= slot_valid & ~slot_ready;
+      load_last    <= slot;
+    end
+  end
+
+  for (genvar m = 0; m < NP; m++) begin : g_env
+    // A load is held until ready, and starts only while the slot is free and the shim up
+    a_load_held :
+    assume property (@(posedge clk) !rst_n || !load_waiting[m] ||
+        (slot_valid[m] && slot[m] == load_last[m]));
+    a_load_start :
+    assume property (@(posedge clk) !rst_n || load_waiting[m] || !slot_valid[m] ||
+        (!slot_busy[m] && tx_up[m]));
+
+  end
+
+  logic unused;
+  assign unused = ^{stamp_valid, stamp, fallback_count_pulse, tx_en_out};
+
+endmodule
