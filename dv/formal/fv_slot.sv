@@ -126,9 +126,10 @@ module fv_slot
   end
 
   for (genvar m = 0; m < NP; m++) begin : g_env
-    // A load is held until ready, and starts only while the slot is free and the shim up
+    // A load is held until ready unless the shim goes down, and starts only
+    // while the slot is free and the shim up
     a_load_held :
-    assume property (@(posedge clk) !rst_n || !load_waiting[m] ||
+    assume property (@(posedge clk) !rst_n || !load_waiting[m] || !tx_up[m] ||
         (slot_valid[m] && slot[m] == load_last[m]));
     a_load_start :
     assume property (@(posedge clk) !rst_n || load_waiting[m] || !slot_valid[m] ||

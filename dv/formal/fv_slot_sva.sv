@@ -88,7 +88,7 @@ module fv_slot_sva
   // A load is held until ready and starts only on a free slot of a shim that is up
   s_load_held :
   assert property (@(posedge clk) disable iff (!rst_n || !tx_rst_n)
-      slot_valid && !slot_ready |=> slot_valid && $stable(slot));
+      slot_valid && !slot_ready && tx_up ##1 tx_up |-> slot_valid && $stable(slot));
 
   s_load_start :
   assert property (@(posedge clk) disable iff (!rst_n || !tx_rst_n)

@@ -1,5 +1,4 @@
-// Slot loading of wc_msg at two ports and two domains, wired to two GMII
-// transmit shims on one clock
+// Slot loading of wc_msg at two ports and two domains
 module fv_slots_dut
   import wc_pkg::*;
   import wc_msg_pkg::*;
@@ -15,11 +14,9 @@ module fv_slots_dut
 ) (
     input  logic                                       clk,
     input  logic                                       rst_n,
-    input  logic                                       tx_rst_n,
     input  wc_regs_t                                   regs,
     input  logic             [      NP-1:0]            port_up,
     input  logic             [ COUNT_W-1:0]            count,
-    input  logic             [ COUNT_W-1:0]            count_gray,
     input  logic                                       sync_tx_valid,
     input  wc_tx_req_t                                 sync_tx,
     input  logic                                       start_ok,
@@ -51,19 +48,9 @@ module fv_slots_dut
     input  logic             [CTX_DATA_W-1:0]          ram_rdata,
     output logic             [      NP-1:0]            slot_valid,
     output wc_onestep_slot_t [      NP-1:0]            slot,
-    output logic             [      NP-1:0]            slot_ready,
-    output logic             [      NP-1:0]            slot_busy,
-    output logic             [      NP-1:0]            slot_clear,
-    input  logic             [      NP-1:0]            tx_en,
-    input  logic             [      NP-1:0][      7:0] txd,
-    output logic             [      NP-1:0][      7:0] txd_out,
-    output logic             [      NP-1:0]            tx_en_out,
-    output logic             [      NP-1:0]            tx_er_out,
-    output logic             [      NP-1:0]            stamp_valid,
-    output wc_tx_stamp_t     [      NP-1:0]            stamp,
-    input  logic             [      NP-1:0]            stamp_ready,
-    output logic             [      NP-1:0]            tx_up,
-    output logic             [      NP-1:0]            fallback_count_pulse
+    input  logic             [      NP-1:0]            slot_ready,
+    input  logic             [      NP-1:0]            slot_busy,
+    output logic             [      NP-1:0]            slot_clear
 );
 
   wc_msg_slots #(
@@ -108,28 +95,6 @@ module fv_slots_dut
       .slot_ready     (slot_ready),
       .slot_busy      (slot_busy),
       .slot_clear     (slot_clear)
-  );
-
-  fv_slot_dut u_shims (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .tx_rst_n            (tx_rst_n),
-      .count_gray          (count_gray),
-      .tx_en               (tx_en),
-      .txd                 (txd),
-      .txd_out             (txd_out),
-      .tx_en_out           (tx_en_out),
-      .tx_er_out           (tx_er_out),
-      .stamp_valid         (stamp_valid),
-      .stamp               (stamp),
-      .stamp_ready         (stamp_ready),
-      .slot_valid          (slot_valid),
-      .slot                (slot),
-      .slot_ready          (slot_ready),
-      .slot_clear          (slot_clear),
-      .slot_busy           (slot_busy),
-      .tx_up               (tx_up),
-      .fallback_count_pulse(fallback_count_pulse)
   );
 
 endmodule

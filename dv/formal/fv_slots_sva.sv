@@ -9,7 +9,11 @@ module fv_slots_sva
     input logic                                rst_n,
     input logic             [NP-1:0]           port_up,
     input logic                                sync_tx_valid,
+    input logic             [DOMAIN_W-1:0]     sync_tx_domain,
+    input logic                                start,
+    input logic             [NP-1:0]           start_load,
     input logic                                take,
+    input logic             [NP-1:0]           sync_tlast,
     input logic             [NP-1:0]           cpl_valid,
     input logic             [NP-1:0][     7:0] cpl_tag,
     input logic             [NP-1:0]           cpl_dropped,
@@ -26,40 +30,48 @@ module fv_slots_sva
 
   logic [NP-1:0]               load_waiting;
   logic [NP-1:0]               load_start;
+  logic [NP-1:0]               load_begin;
   logic [NP-1:0]               in_flight;
   logic [NP-1:0][DOMAIN_W-1:0] flight_domain;
-  logic [NP-1:0][        15:0] flight_sequence;
   logic [NP-1:0]               reported;
+  logic [NP-1:0]               completed;
   logic [NP-1:0]               dropped;
   logic [NP-1:0]               released;
+  logic [NP-1:0]               drop_waiting;
+  logic [NP-1:0][         3:0] drop_age;
   logic                        request_loaded;
 
   for (genvar m = 0; m < NP; m++) begin : g_track
     assign load_start[m] = slot_valid[m] && !load_waiting[m];
+    assign load_begin[m] = start && start_load[m];
     assign reported[m] = sync_rpt_valid && sync_rpt_ready && rpt.port == PORT_W'(m) &&
         rpt.kind == TXK_SYNC && rpt.domain == flight_domain[m];
-    assign dropped[m] = cpl_valid[m] && cpl_dropped[m] && cpl_tag[m][7:5] == 3'(TXK_SYNC) &&
+    assign completed[m] = cpl_valid[m] && cpl_tag[m][7:5] == 3'(TXK_SYNC) &&
         cpl_tag[m][4:3] == flight_domain[m];
-    assign released[m] = reported[m] || dropped[m] || slot_clear[m];
+    assign dropped[m] = in_flight[m] && completed[m] && cpl_dropped[m];
+    assign released[m] = reported[m] || (completed[m] && !cpl_dropped[m]) || slot_clear[m];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_waiting    <= '0;
-      in_flight       <= '0;
-      flight_domain   <= '0;
-      flight_sequence <= '0;
-      request_loaded  <= 1'b0;
+      load_waiting   <= '0;
+      in_flight      <= '0;
+      flight_domain  <= '0;
+      drop_waiting   <= '0;
+      drop_age       <= '0;
+      request_loaded <= 1'b0;
     end else begin
       load_waiting <= slot_valid & ~slot_ready;
       for (int m = 0; m < NP; m++) begin
-        if (load_start[m]) begin
-          in_flight[m]       <= 1'b1;
-          flight_domain[m]   <= slot[m].domain;
-          flight_sequence[m] <= slot[m].sequence_id;
+        if (load_begin[m]) begin
+          in_flight[m]     <= 1'b1;
+          flight_domain[m] <= sync_tx_domain;
         end else if (released[m]) begin
           in_flight[m] <= 1'b0;
         end
+        if (released[m]) drop_waiting[m] <= 1'b0;
+        else if (dropped[m]) drop_waiting[m] <= 1'b1;
+        drop_age[m] <= drop_waiting[m] ? drop_age[m] + 4'd1 : 4'd0;
       end
       if (take || !sync_tx_valid) request_loaded <= 1'b0;
       else if (|load_start) request_loaded <= 1'b1;
@@ -67,9 +79,10 @@ module fv_slots_sva
   end
 
   for (genvar m = 0; m < NP; m++) begin : g_prop
-    // No load while the port's last one-step Sync is neither reported, dropped nor cleared
+    // No load while the port's last one-step Sync is neither reported,
+    // completed nor cleared
     s_one_in_flight :
-    assert property (@(posedge clk) disable iff (!rst_n) load_start[m] |-> !in_flight[m]);
+    assert property (@(posedge clk) disable iff (!rst_n) load_begin[m] |-> !in_flight[m]);
 
     s_load_free :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,11 +93,14 @@ module fv_slots_sva
         slot_valid[m] && !slot_ready[m] && tx_up[m] ##1 tx_up[m] |->
         slot_valid[m] && $stable(slot[m]));
 
-    // A clear releases the Sync in flight, or follows the port going down
-    s_clear_once :
+    // Every clear releases a load in flight, and a dropped Sync is released
+    // within eight cycles
+    s_clear_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_clear[m] |-> in_flight[m]);
+
+    s_drop_cleared :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slot_clear[m] |-> in_flight[m] || !port_up[m] || $fell(port_up[m]) ||
-        !$past(port_up[m]));
+        dropped[m] && !released[m] |-> ##[1:8] released[m]);
   end
 
   s_loads_together :

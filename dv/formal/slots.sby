@@ -1,20 +1,31 @@
 [tasks]
-protocol
+one_in_flight
+load_free
+load_held
+clear_in_flight
+drop_cleared
+loads_together
 cover
 
 [options]
-protocol: mode bmc
-protocol: depth 40
+~cover: mode prove
 cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc yices
+~cover: abc pdr
+cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions -D FORMAL wc_pkg.sv wc_sync2.sv wc_rst_sync.sv wc_ram_sp.sv wc_ram_1r1w.sv wc_gray_pkg.sv wc_afifo_reset.sv wc_afifo.sv wc_afifo_fill.sv wc_hs_reg.sv wc_eth_pkg.sv wc_port_tx_pkg.sv wc_port_tx_gmii.sv wc_port_tx_xgmii.sv wc_port_tx_slot.sv wc_port_tx.sv wc_msg_pkg.sv wc_msg_slots.sv fv_slot_dut.sv fv_slots_dut.sv --top fv_slots_dut
-read_slang -D FORMAL wc_pkg.sv wc_msg_pkg.sv fv_slot_line.sv fv_slot_frame.sv fv_slots.sv --top fv_slots
+read_slang --ignore-assertions -D FORMAL wc_pkg.sv wc_msg_pkg.sv wc_msg_slots.sv fv_slots_dut.sv --top fv_slots_dut
+read_slang -D FORMAL wc_pkg.sv wc_msg_pkg.sv fv_slots.sv --top fv_slots
 prep -top fv_slots
+one_in_flight: chformal -assert -remove */p_* */*.p_* %u */*p_one_in_flight %d
+load_free: chformal -assert -remove */p_* */*.p_* %u */*p_load_free %d
+load_held: chformal -assert -remove */p_* */*.p_* %u */*p_load_held %d
+clear_in_flight: chformal -assert -remove */p_* */*.p_* %u */*p_clear_in_flight %d
+drop_cleared: chformal -assert -remove */p_* */*.p_* %u */*p_drop_cleared %d
+loads_together: chformal -assert -remove */p_* */*.p_* %u */*p_loads_together %d
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 flatten
 memory_map
@@ -25,25 +36,7 @@ setundef -anyseq
 
 [files]
 rtl/wc_pkg.sv
-rtl/common/wc_sync2.sv
-rtl/common/wc_rst_sync.sv
-rtl/common/wc_ram_sp.sv
-rtl/common/wc_ram_1r1w.sv
-rtl/common/wc_gray_pkg.sv
-rtl/common/wc_afifo_reset.sv
-rtl/common/wc_afifo.sv
-rtl/common/wc_afifo_fill.sv
-rtl/common/wc_hs_reg.sv
-rtl/port/wc_eth_pkg.sv
-rtl/port/wc_port_tx_pkg.sv
-rtl/port/wc_port_tx_gmii.sv
-rtl/port/wc_port_tx_xgmii.sv
-rtl/port/wc_port_tx_slot.sv
-rtl/port/wc_port_tx.sv
 rtl/core/wc_msg_pkg.sv
 rtl/core/wc_msg_slots.sv
-dv/formal/fv_slot_dut.sv
 dv/formal/fv_slots_dut.sv
-dv/formal/fv_slot_line.sv
-dv/formal/fv_slot_frame.sv
 dv/formal/fv_slots.sv

@@ -43,7 +43,77 @@ module tb_fv_slots;
 
   always #1.111 clk = ~clk;
 
+  // Slot loading under the harness, wired to two real transmit shims fed by
+  // the frame sources of the shim harness
+  logic             [NP-1:0]      slot_valid;
+  wc_onestep_slot_t [NP-1:0]      slot;
+  logic             [NP-1:0]      slot_clear;
+  logic             [NP-1:0]      slot_ready;
+  logic             [NP-1:0]      slot_busy;
+  logic             [NP-1:0]      tx_up;
+  logic             [COUNT_W-1:0] count;
+  logic             [NP-1:0]      tx_en;
+  logic             [NP-1:0][7:0] txd;
+  logic             [NP-1:0]      in_frame;
+  logic             [NP-1:0][6:0] position;
+  logic             [NP-1:0][7:0] txd_out;
+  logic             [NP-1:0]      tx_en_out;
+  logic             [NP-1:0]      tx_er_out;
+  logic             [NP-1:0]      stamp_valid;
+  wc_tx_stamp_t     [NP-1:0]      stamp;
+  logic             [NP-1:0]      fallback_count_pulse;
+  logic             [NP-1:0]      one_step_in;
+
   fv_slots harness (.*);
+
+  fv_slot_dut shims (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tx_rst_n            (tx_rst_n),
+      .count_gray          (count ^ (count >> 1)),
+      .tx_en               (tx_en),
+      .txd                 (txd),
+      .txd_out             (txd_out),
+      .tx_en_out           (tx_en_out),
+      .tx_er_out           (tx_er_out),
+      .stamp_valid         (stamp_valid),
+      .stamp               (stamp),
+      .stamp_ready         (stamp_ready),
+      .slot_valid          (slot_valid),
+      .slot                (slot),
+      .slot_ready          (slot_ready),
+      .slot_clear          (slot_clear),
+      .slot_busy           (slot_busy),
+      .tx_up               (tx_up),
+      .fallback_count_pulse(fallback_count_pulse)
+  );
+
+  for (genvar m = 0; m < NP; m++) begin : g_line
+    fv_slot_line source (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .start    (frame_start[m]),
+        .stop     (frame_stop[m]),
+        .free_byte(frame_byte[m]),
+        .tx_en    (tx_en[m]),
+        .txd      (txd[m]),
+        .in_frame (in_frame[m]),
+        .position (position[m])
+    );
+
+    fv_slot_frame frame (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_frame   (in_frame[m]),
+        .position   (position[m]),
+        .txd        (txd[m]),
+        .txd_out    (txd_out[m]),
+        .tx_er_out  (tx_er_out[m]),
+        .slot_valid (slot_valid[m]),
+        .slot       (slot[m]),
+        .one_step_in(one_step_in[m])
+    );
+  end
 
   fv_slots_sva #(
       .NP(NP)
@@ -52,19 +122,23 @@ module tb_fv_slots;
       .rst_n         (rst_n),
       .port_up       (port_up),
       .sync_tx_valid (sync_tx_valid),
+      .sync_tx_domain(sync_tx.domain),
+      .start         (harness.start),
+      .start_load    (harness.start_load),
       .take          (harness.take),
+      .sync_tlast    (sync_tlast),
       .cpl_valid     (cpl_valid),
       .cpl_tag       (cpl_tag),
       .cpl_dropped   (cpl_dropped),
       .rpt           (rpt),
       .sync_rpt_valid(sync_rpt_valid),
       .sync_rpt_ready(sync_rpt_ready),
-      .slot_valid    (harness.slot_valid),
-      .slot          (harness.slot),
-      .slot_ready    (harness.slot_ready),
-      .slot_busy     (harness.slot_busy),
-      .slot_clear    (harness.slot_clear),
-      .tx_up         (harness.tx_up)
+      .slot_valid    (slot_valid),
+      .slot          (slot),
+      .slot_ready    (slot_ready),
+      .slot_busy     (slot_busy),
+      .slot_clear    (slot_clear),
+      .tx_up         (tx_up)
   );
 
   for (genvar m = 0; m < NP; m++) begin : g_check
@@ -72,16 +146,16 @@ module tb_fv_slots;
         .clk       (clk),
         .rst_n     (rst_n),
         .tx_rst_n  (tx_rst_n),
-        .in_frame  (harness.in_frame[m]),
-        .position  (harness.position[m]),
-        .txd       (harness.txd[m]),
-        .txd_out   (harness.txd_out[m]),
-        .tx_er_out (harness.tx_er_out[m]),
-        .slot_valid(harness.slot_valid[m]),
-        .slot      (harness.slot[m]),
-        .slot_ready(harness.slot_ready[m]),
-        .slot_busy (harness.slot_busy[m]),
-        .tx_up     (harness.tx_up[m])
+        .in_frame  (in_frame[m]),
+        .position  (position[m]),
+        .txd       (txd[m]),
+        .txd_out   (txd_out[m]),
+        .tx_er_out (tx_er_out[m]),
+        .slot_valid(slot_valid[m]),
+        .slot      (slot[m]),
+        .slot_ready(slot_ready[m]),
+        .slot_busy (slot_busy[m]),
+        .tx_up     (tx_up[m])
     );
   end
 
@@ -95,10 +169,10 @@ module tb_fv_slots;
       7'd14: return chance(80) ? 8'h10 : 8'($urandom);
       7'd16: return 8'h00;
       7'd17: return chance(90) ? 8'd76 : 8'($urandom);
-      7'd18: return chance(80) ? harness.slot[m].domain_number : 8'($urandom);
+      7'd18: return chance(80) ? slot[m].domain_number : 8'($urandom);
       7'd20: return chance(70) ? 8'h00 : 8'($urandom);
-      7'd44: return chance(90) ? harness.slot[m].sequence_id[15:8] : 8'($urandom);
-      7'd45: return chance(85) ? harness.slot[m].sequence_id[7:0] : 8'($urandom);
+      7'd44: return chance(90) ? slot[m].sequence_id[15:8] : 8'($urandom);
+      7'd45: return chance(85) ? slot[m].sequence_id[7:0] : 8'($urandom);
       default: return 8'($urandom);
     endcase
   endfunction
@@ -113,6 +187,43 @@ module tb_fv_slots;
   int takes = 0;
   wc_tx_body_onestep_t body;
   logic [NP-1:0] link_up = '1;
+
+  // Random choices, gated below by the rules that wc_msg keeps
+  logic          req_coin = 1'b0;
+  logic          start_coin = 1'b0;
+  logic          pick_coin = 1'b0;
+  job_t          pick_raw = '0;
+  logic          end_coin = 1'b0;
+  int unsigned   end_kind = 0;
+  logic          grant_coin = 1'b0;
+  logic          rpt_coin = 1'b0;
+  logic [NP-1:0] cpl_coin = '0;
+  logic [NP-1:0] unstreamed;
+
+  assign req_valid = req_coin && !harness.loading;
+  assign start_ok = start_coin && !req_coin;
+  assign ram_grant = grant_coin && harness.ram_op.valid;
+
+  always_comb begin
+    pick_job = pick_raw;
+    if (pick_raw.one_step) begin
+      pick_job.kind   = TXK_SYNC;
+      pick_job.domain = harness.one_step_domain[pick_raw.port];
+    end
+    pick_valid = pick_coin && (!pick_raw.one_step ||
+        (harness.one_step[pick_raw.port] && !harness.building[pick_raw.port]));
+    build_abort    = end_coin && end_kind == 0 && harness.building[done_port];
+    build_two_step = end_coin && end_kind == 1 && harness.building[done_port];
+    sync_tlast     = '0;
+    sync_tlast[done_port] = end_coin && end_kind >= 2 && harness.building[done_port];
+    for (int m = 0; m < NP; m++) begin
+      unstreamed[m] = harness.in_flight[m] && !harness.streamed[m];
+      cpl_valid[m] = cpl_coin[m] && !(unstreamed[m] && cpl_tag[m][7:5] == 3'(TXK_SYNC) &&
+          cpl_tag[m][4:3] == harness.flight_domain[m]);
+    end
+    sync_rpt_valid = rpt_coin && !(unstreamed[rpt.port] &&
+        rpt.domain == harness.flight_domain[rpt.port]);
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -135,57 +246,50 @@ module tb_fv_slots;
       end
     end
     count_fast     <= chance(60);
-    start_ok       <= chance(70);
-    req_valid      <= chance(3);
+    req_coin       <= chance(3);
+    start_coin     <= chance(70);
     req_domain     <= DOMAIN_W'($urandom % ND);
     req_ports      <= NP'($urandom);
-    pick_valid     <= chance(10);
-    pick_job       <= '0;
-    pick_job.port  <= PORT_W'($urandom % NP);
-    pick_job.kind  <= chance(70) ? TXK_SYNC : wc_tx_kind_e'($urandom % 7);
-    pick_job.domain <= DOMAIN_W'($urandom % ND);
-    pick_job.slot  <= 1'($urandom);
-    build_abort    <= chance(2);
-    build_two_step <= chance(20);
+    pick_coin      <= chance(10);
+    pick_raw       <= '0;
+    pick_raw.port  <= PORT_W'($urandom % NP);
+    pick_raw.domain <= DOMAIN_W'($urandom % ND);
+    pick_raw.kind  <= wc_tx_kind_e'($urandom % 7);
+    pick_raw.slot  <= 1'($urandom);
+    pick_raw.one_step <= chance(70);
+    end_coin       <= chance(10);
+    end_kind       <= $urandom % 8;
     done_port      <= PORT_W'($urandom % NP);
-    ram_grant      <= chance(70);
+    grant_coin     <= chance(70);
     ram_rdata      <= {8{$urandom}};
     sync_rpt_ready <= chance(80);
-    sync_rpt_valid <= 1'b0;
+    rpt_coin       <= chance(3);
     rpt            <= '0;
+    rpt.port       <= PORT_W'($urandom % NP);
+    rpt.kind       <= TXK_SYNC;
+    rpt.domain     <= DOMAIN_W'($urandom % ND);
+    rpt.sequence_id <= 16'($urandom);
+    rpt.fallback   <= 1'($urandom);
     for (int m = 0; m < NP; m++) begin
       if (link_up[m] && $urandom % 3000 == 0) link_up[m] <= 1'b0;
       else if (!link_up[m] && chance(2)) link_up[m] <= 1'b1;
-      port_up[m]     <= rst_n && harness.tx_up[m] && link_up[m];
-      sync_tlast[m]  <= chance(5);
-      cpl_valid[m]   <= chance(4);
+      port_up[m]     <= rst_n && tx_up[m] && link_up[m];
+      cpl_coin[m]    <= chance(4);
       cpl_dropped[m] <= chance(15);
       cpl_tag[m]     <= {3'(chance(70) ? TXK_SYNC : $urandom % 7), 2'($urandom % ND), 3'($urandom)};
       frame_start[m] <= chance(30);
-      frame_stop[m]  <= harness.position[m] >= 7'd59 ? chance(40) : chance(1);
-      frame_byte[m]  <= pick_byte(m, harness.in_frame[m] ? harness.position[m] + 7'd1 : 7'd0);
+      frame_stop[m]  <= position[m] >= 7'd59 ? chance(40) : chance(1);
+      frame_byte[m]  <= pick_byte(m, in_frame[m] ? position[m] + 7'd1 : 7'd0);
       stamp_ready[m] <= chance(80);
-    end
-
-    // A routed Sync report, for the Sync in flight when there is one
-    if (chance(3)) begin
-      automatic int m = $urandom % NP;
-      sync_rpt_valid   <= 1'b1;
-      rpt.port         <= PORT_W'(m);
-      rpt.kind         <= TXK_SYNC;
-      rpt.domain       <= checks.in_flight[m] && chance(80) ? checks.flight_domain[m] :
-                          DOMAIN_W'($urandom % ND);
-      rpt.sequence_id  <= checks.flight_sequence[m];
-      rpt.fallback     <= 1'($urandom);
     end
 
     if (rst_n) begin
       for (int m = 0; m < NP; m++) begin
         if (checks.load_start[m]) loads++;
-        if (harness.slot_clear[m]) clears++;
+        if (slot_clear[m]) clears++;
         if (checks.reported[m] && checks.in_flight[m]) reports++;
-        if (checks.dropped[m] && checks.in_flight[m]) drops++;
-        if (harness.one_step_in[m] && !harness.txd_out[m][1] && !harness.tx_er_out[m])
+        if (checks.dropped[m]) drops++;
+        if (one_step_in[m] && !txd_out[m][1] && !tx_er_out[m])
           inserted++;
       end
     end
@@ -194,21 +298,13 @@ module tb_fv_slots;
   initial begin
     one_step_enable = 2'b11;
     port_up = '0;
-    start_ok = 1'b0;
-    req_valid = 1'b0;
-    req_domain = '0;
-    req_ports = '0;
-    pick_valid = 1'b0;
-    pick_job = '0;
-    build_abort = 1'b0;
-    build_two_step = 1'b0;
-    done_port = '0;
-    sync_tlast = '0;
-    cpl_valid = '0;
     cpl_tag = '0;
     cpl_dropped = '0;
-    ram_grant = 1'b0;
     ram_rdata = '0;
+    req_domain = '0;
+    req_ports = '0;
+    done_port = '0;
+    rpt = '0;
     frame_start = '0;
     frame_stop = '0;
     frame_byte = '0;
@@ -217,8 +313,6 @@ module tb_fv_slots;
     sync_rpt_ready = 1'b0;
     sync_tx_valid = 1'b0;
     sync_tx = '0;
-    rpt = '0;
-    sync_rpt_valid = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     tx_rst_n = 1'b1;
