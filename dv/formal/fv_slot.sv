@@ -114,14 +114,20 @@ module fv_slot
 
   logic             [NP-1:0] load_waiting;
   wc_onestep_slot_t [NP-1:0] load_last;
+  logic             [NP-1:0] ready_last;
+  logic             [NP-1:0] busy_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_waiting <= '0;
       load_last    <= '0;
+      ready_last   <= '0;
+      busy_last    <= '0;
     end else begin
       load_waiting <= slot_valid & ~slot_ready;
       load_last    <= slot;
+      ready_last   <= slot_ready;
+      busy_last    <= slot_busy;
     end
   end
 
@@ -134,6 +140,16 @@ module fv_slot
     a_load_start :
     assume property (@(posedge clk) !rst_n || load_waiting[m] || !slot_valid[m] ||
         (!slot_busy[m] && tx_up[m]));
+
+    // What the slot loading harness assumes of the shim: slot_ready only for
+    // a load on offer, slot_busy rising only after slot_ready, and neither
+    // while the shim is down
+    p_ready_offered :
+    assert property (@(posedge clk) !rst_n || !slot_ready[m] || (slot_valid[m] && tx_up[m]));
+    p_busy_loaded :
+    assert property (@(posedge clk) !rst_n || !slot_busy[m] || busy_last[m] || ready_last[m]);
+    p_busy_up :
+    assert property (@(posedge clk) !rst_n || !tx_rst_n || !slot_busy[m] || tx_up[m]);
 
   end
 

@@ -90,6 +90,18 @@ module fv_slot_sva
   assert property (@(posedge clk) disable iff (!rst_n || !tx_rst_n)
       slot_valid && !slot_ready && tx_up ##1 tx_up |-> slot_valid && $stable(slot));
 
+  // What the slot loading harness assumes of the shim
+  s_ready_offered :
+  assert property (@(posedge clk) disable iff (!rst_n || !tx_rst_n)
+      slot_ready |-> slot_valid && tx_up);
+
+  s_busy_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n || !tx_rst_n)
+      $rose(slot_busy) |-> $past(slot_ready));
+
+  s_busy_up :
+  assert property (@(posedge clk) disable iff (!rst_n || !tx_rst_n) slot_busy |-> tx_up);
+
   s_load_start :
   assert property (@(posedge clk) disable iff (!rst_n || !tx_rst_n)
       slot_valid && !load_waiting |-> !slot_busy && tx_up);

@@ -307,7 +307,7 @@ module fv_slots
     a_busy_loaded :
     assume property (@(posedge clk) !rst_n || !slot_busy[m] || busy_last[m] || ready_last[m]);
     a_busy_up :
-    assume property (@(posedge clk) !rst_n || !slot_busy[m] || tx_up[m]);
+    assume property (@(posedge clk) !rst_n || !slot_busy[m] || tx_up[m] || tx_up_last[m]);
     a_port_up :
     assume property (@(posedge clk) !rst_n || !port_up[m] || tx_up_last[m]);
   end

@@ -18,6 +18,9 @@ PROOFS = [
     ("sync_pairing", ["taken_offered", "one_port", "after_report", "ref", "once", "abandoned"]),
     ("msg_guard", [None]),
     ("tio_fifo", [None]),
+    ("slot", [None]),
+    ("slots", ["one_in_flight", "load_free", "load_held", "clear_in_flight", "drop_cleared",
+               "loads_together", "cover"]),
 ]
 
 # Deliberate faults, each applied to a copy of rtl/ and run against the proof
@@ -64,6 +67,29 @@ FAULTS = [
      "assign push = ram_we && ram_write_grant;",
      "assign push = ram_we;",
      "tio_fifo", None, "s_fill"),
+    # The slot faults are planted at the unit ports, in a copy of the harness
+    # wrapper, since the slot harnesses are written from the port lists alone
+    ("slot_flag_lost", "dv/formal/fv_slot_dut.sv",
+     "assign txd_out[m] = txd_wide[7:0];",
+     "assign txd_out[m] = txd_wide[7:0] & 8'hFD;",
+     "slot", None, "s_empty_slot_falls_back"),
+    ("slot_mark_lost", "dv/formal/fv_slot_dut.sv",
+     ".tx_er_out           (tx_er_out[m]),",
+     ".tx_er_out           (),",
+     "slot", None, "s_sequence_"),
+    ("slots_busy_ignored", "dv/formal/fv_slots_dut.sv",
+     ".slot_busy      (slot_busy),",
+     ".slot_busy      ('0),",
+     "slots", "load_free", "s_load_free"),
+    ("slots_clear_extra", "dv/formal/fv_slots_dut.sv",
+     ".slot_clear     (slot_clear)\n  );",
+     ".slot_clear     (clear_raw)\n  );\n\n  logic [NP-1:0] clear_raw;\n"
+     "  assign slot_clear = clear_raw | {NP{req_valid}};",
+     "slots", "clear_in_flight", "s_clear_in_flight"),
+    ("slots_drop_hidden", "dv/formal/fv_slots_dut.sv",
+     ".cpl_dropped    (cpl_dropped),",
+     ".cpl_dropped    ('0),",
+     "slots", "drop_cleared", "s_drop_cleared"),
 ]
 
 SIM_SEEDS = [2, 3]
@@ -91,6 +117,8 @@ SIMS = {
     "sync_pairing": ("dv/formal/tb.f", "tb_fv_sync"),
     "msg_guard": ("dv/formal/tb_guard.f", "tb_fv_guard"),
     "tio_fifo": ("dv/formal/tb_tio_fifo.f", "tb_fv_tio_fifo"),
+    "slot": ("dv/formal/tb_slot.f", "tb_fv_slot"),
+    "slots": ("dv/formal/tb_slots.f", "tb_fv_slots"),
 }
 
 
@@ -133,8 +161,11 @@ def fault(row):
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", copy / "rtl")
-    for link in ("dv", "tools"):
-        (copy / link).symlink_to(ROOT / link)
+    shutil.copytree(ROOT / "dv" / "formal", copy / "dv" / "formal")
+    for entry in (ROOT / "dv").iterdir():
+        if entry.name != "formal":
+            (copy / "dv" / entry.name).symlink_to(entry)
+    (copy / "tools").symlink_to(ROOT / "tools")
     text = (copy / path).read_text()
     if text.count(old) != 1:
         return name, "NOT APPLIED", ""

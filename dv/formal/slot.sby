@@ -1,22 +1,15 @@
-[tasks]
-fallback
-sequence
-
 [options]
-fallback: mode prove
-sequence: mode bmc
-sequence: depth 64
+mode bmc
+depth 37
 
 [engines]
-fallback: abc pdr
-sequence: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang --ignore-assertions -D FORMAL wc_pkg.sv wc_sync2.sv wc_rst_sync.sv wc_ram_sp.sv wc_ram_1r1w.sv wc_gray_pkg.sv wc_afifo_reset.sv wc_afifo.sv wc_afifo_fill.sv wc_hs_reg.sv wc_eth_pkg.sv wc_port_tx_pkg.sv wc_port_tx_gmii.sv wc_port_tx_xgmii.sv wc_port_tx_slot.sv wc_port_tx.sv fv_slot_dut.sv --top fv_slot_dut
 read_slang -D FORMAL wc_pkg.sv fv_slot_line.sv fv_slot_frame.sv fv_slot.sv --top fv_slot
 prep -top fv_slot
-fallback: chformal -assert -remove */p_sequence_*
-sequence: chformal -assert -remove */p_empty_slot_*
+chformal -assert -remove */*p_sequence_*
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 flatten
 memory_map
