@@ -80,6 +80,14 @@ module fv_slot
       .fallback_count_pulse(fallback_count_pulse)
   );
 
+  // Load tracking
+  logic             [NP-1:0] load_waiting;
+  wc_onestep_slot_t [NP-1:0] load_last;
+  logic             [NP-1:0] ready_last;
+  logic             [NP-1:0] busy_last;
+  logic             [NP-1:0] withdrawn;
+  logic             [NP-1:0][4:0] load_age;
+
   // Frame tracking and the shim properties
   logic [NP-1:0] one_step_in;
 
@@ -93,6 +101,7 @@ module fv_slot
         .txd_out    (txd_out[m]),
         .tx_er_out  (tx_er_out[m]),
         .slot_valid (slot_valid[m]),
+        .load_open  (slot_valid[m] || load_waiting[m] || withdrawn[m]),
         .slot       (slot[m]),
         .one_step_in(one_step_in[m])
     );
@@ -112,10 +121,6 @@ module fv_slot
     end
 `endif
 
-  logic             [NP-1:0] load_waiting;
-  wc_onestep_slot_t [NP-1:0] load_last;
-  logic             [NP-1:0] ready_last;
-  logic             [NP-1:0] busy_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,29 +128,43 @@ module fv_slot
       load_last    <= '0;
       ready_last   <= '0;
       busy_last    <= '0;
+      withdrawn    <= '0;
+      load_age     <= '0;
     end else begin
       load_waiting <= slot_valid & ~slot_ready;
       load_last    <= slot;
       ready_last   <= slot_ready;
       busy_last    <= slot_busy;
+      for (int m = 0; m < NP; m++) begin
+        if (slot_valid[m] && !load_waiting[m]) load_age[m] <= '0;
+        else if (load_age[m] != 5'd31) load_age[m] <= load_age[m] + 5'd1;
+        if (load_age[m] == 5'd30 || !tx_up[m]) withdrawn[m] <= 1'b0;
+        else if (load_waiting[m] && !slot_valid[m]) withdrawn[m] <= 1'b1;
+      end
     end
   end
 
   for (genvar m = 0; m < NP; m++) begin : g_env
-    // A load is held until ready unless the shim goes down, and starts only
-    // while the slot is free and the shim up
+    // A load keeps its data until ready unless the shim goes down, and may be
+    // withdrawn before then with a clear in the same cycle, as at link down.
+    // A withdrawn load keeps its data, and the port gets no new load, until
+    // 31 cycles after the load started.
     a_load_held :
-    assume property (@(posedge clk) !rst_n || !load_waiting[m] || !tx_up[m] ||
-        (slot_valid[m] && slot[m] == load_last[m]));
+    assume property (@(posedge clk) !rst_n || !(load_waiting[m] || withdrawn[m]) ||
+        !tx_up[m] || slot[m] == load_last[m]);
     a_load_start :
     assume property (@(posedge clk) !rst_n || load_waiting[m] || !slot_valid[m] ||
-        (!slot_busy[m] && tx_up[m]));
+        (!slot_busy[m] && tx_up[m] && !withdrawn[m]));
+    a_withdraw_clear :
+    assume property (@(posedge clk) !rst_n || !(load_waiting[m] && !slot_valid[m]) ||
+        slot_clear[m]);
 
     // What the slot loading harness assumes of the shim: slot_ready only for
-    // a load on offer, slot_busy rising only after slot_ready, and neither
-    // while the shim is down
+    // a load on offer or withdrawn, slot_busy rising only after slot_ready,
+    // and neither while the shim is down
     p_ready_offered :
-    assert property (@(posedge clk) !rst_n || !slot_ready[m] || (slot_valid[m] && tx_up[m]));
+    assert property (@(posedge clk) !rst_n || !slot_ready[m] ||
+        ((slot_valid[m] || load_waiting[m] || withdrawn[m]) && tx_up[m]));
     p_busy_loaded :
     assert property (@(posedge clk) !rst_n || !slot_busy[m] || busy_last[m] || ready_last[m]);
     p_busy_up :

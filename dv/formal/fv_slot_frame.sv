@@ -11,6 +11,7 @@ module fv_slot_frame
     input logic             [7:0] txd_out,
     input logic                   tx_er_out,
     input logic                   slot_valid,
+    input logic                   load_open,
     input wc_onestep_slot_t       slot,
     output logic                  one_step_in
 );
@@ -23,6 +24,7 @@ module fv_slot_frame
   logic [15:0] requested_sequence;
   logic        inserted;
   logic [15:0] inserted_sequence;
+  logic        open_at_stamp;  // a load was open since this frame's stamp
 
   assign one_step_in = in_frame && position == 7'd20 && frame_type == 4'd0 && !txd[1];
 
@@ -36,18 +38,23 @@ module fv_slot_frame
       requested_sequence <= '0;
       inserted           <= 1'b0;
       inserted_sequence  <= '0;
+      open_at_stamp      <= 1'b0;
     end else begin
+      if (in_frame && position == 7'd0) open_at_stamp <= load_open;
+      else if (load_open) open_at_stamp <= 1'b1;
       if (in_frame && position == 7'd14) frame_type <= txd[3:0];
       if (in_frame && position == 7'd18) frame_domain <= txd;
       if (in_frame && position == 7'd44) sequence_high <= txd;
 
       // A request is latched in every cycle it is held, so a frame that takes
-      // the slot before slot_ready reaches the core still finds it
+      // the slot before slot_ready reaches the core still finds it. A frame
+      // during whose stamp-to-flags window a load was open may give the slot
+      // back, so only a frame after the load counts as taking it.
       if (slot_valid) begin
         requested          <= 1'b1;
         requested_domain   <= slot.domain_number;
         requested_sequence <= slot.sequence_id;
-      end else if (one_step_in) begin
+      end else if (one_step_in && !open_at_stamp) begin
         requested <= 1'b0;
       end
 

@@ -29,6 +29,9 @@ module fv_slot_sva
   logic        inserted;
   logic [15:0] inserted_sequence;
   logic        load_waiting;
+  logic        withdrawn;
+  logic        open_at_stamp;
+  logic [ 4:0] load_age;
 
   assign flags_byte  = in_frame && position == 7'd20;
   assign one_step_in = flags_byte && frame_type == 4'd0 && !txd[1];
@@ -44,8 +47,17 @@ module fv_slot_sva
       inserted           <= 1'b0;
       inserted_sequence  <= '0;
       load_waiting       <= 1'b0;
+      withdrawn          <= 1'b0;
+      load_age           <= '0;
+      open_at_stamp      <= 1'b0;
     end else begin
+      if (in_frame && position == 7'd0) open_at_stamp <= slot_valid || load_waiting || withdrawn;
+      else if (slot_valid || load_waiting || withdrawn) open_at_stamp <= 1'b1;
       load_waiting <= slot_valid && !slot_ready;
+      if (slot_valid && !load_waiting) load_age <= '0;
+      else if (load_age != 5'd31) load_age <= load_age + 5'd1;
+      if (load_age == 5'd30 || !tx_up) withdrawn <= 1'b0;
+      else if (load_waiting && !slot_valid) withdrawn <= 1'b1;
       if (in_frame && position == 7'd14) frame_type <= txd[3:0];
       if (in_frame && position == 7'd18) frame_domain <= txd;
       if (in_frame && position == 7'd44) sequence_high <= txd;
@@ -54,7 +66,7 @@ module fv_slot_sva
         requested          <= 1'b1;
         requested_domain   <= slot.domain_number;
         requested_sequence <= slot.sequence_id;
-      end else if (one_step_in) begin
+      end else if (one_step_in && !open_at_stamp) begin
         requested <= 1'b0;
       end
 
@@ -85,15 +97,16 @@ module fv_slot_sva
       inserted && in_frame && position == 7'd45 && sequence_high == inserted_sequence[15:8] &&
       txd != inserted_sequence[7:0] |-> tx_er_out);
 
-  // A load is held until ready and starts only on a free slot of a shim that is up
+  // A load keeps its data until ready, and starts only on a free slot of a
+  // shim that is up
   s_load_held :
   assert property (@(posedge clk) disable iff (!rst_n || !tx_rst_n)
-      slot_valid && !slot_ready && tx_up ##1 tx_up |-> slot_valid && $stable(slot));
+      (load_waiting || withdrawn) && tx_up |-> $stable(slot));
 
   // What the slot loading harness assumes of the shim
   s_ready_offered :
   assert property (@(posedge clk) disable iff (!rst_n || !tx_rst_n)
-      slot_ready |-> slot_valid && tx_up);
+      slot_ready |-> (slot_valid || load_waiting || withdrawn) && tx_up);
 
   s_busy_loaded :
   assert property (@(posedge clk) disable iff (!rst_n || !tx_rst_n)
@@ -104,6 +117,6 @@ module fv_slot_sva
 
   s_load_start :
   assert property (@(posedge clk) disable iff (!rst_n || !tx_rst_n)
-      slot_valid && !load_waiting |-> !slot_busy && tx_up);
+      slot_valid && !load_waiting |-> !slot_busy && tx_up && !withdrawn);
 
 endmodule

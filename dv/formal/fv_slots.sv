@@ -12,6 +12,7 @@ module fv_slots
     input logic                                rst_n,
     input logic       [      NP-1:0]           one_step_enable,
     input logic       [      NP-1:0]           port_up,
+    input wc_role_vec_t                        port_role,
     input logic                                count_fast,
     input logic                                sync_tx_valid,
     input wc_tx_req_t                          sync_tx,
@@ -83,6 +84,7 @@ module fv_slots
       .rst_n          (rst_n),
       .regs           (regs),
       .port_up        (port_up),
+      .port_role      (port_role),
       .count          (count),
       .sync_tx_valid  (sync_tx_valid),
       .sync_tx        (sync_tx),
@@ -140,6 +142,7 @@ module fv_slots
   logic             [NP-1:0]                 build_done;
   logic                                      request_loaded;
   logic                                      loading;
+  logic             [NP-1:0]                 withdrawn;
 
   for (genvar m = 0; m < NP; m++) begin : g_track
     assign load_start[m] = slot_valid[m] && !load_waiting[m];
@@ -165,10 +168,14 @@ module fv_slots
       building       <= '0;
       request_loaded <= 1'b0;
       loading        <= 1'b0;
+      withdrawn      <= '0;
     end else begin
       load_waiting <= slot_valid & ~slot_ready;
       load_last    <= slot;
       for (int m = 0; m < NP; m++) begin
+        if (slot_ready[m] || take) withdrawn[m] <= 1'b0;
+        else if (load_waiting[m] && !slot_valid[m]) withdrawn[m] <= 1'b1;
+
         if (load_begin[m]) begin
           in_flight[m]     <= 1'b1;
           flight_domain[m] <= sync_tx.domain;
@@ -280,19 +287,23 @@ module fv_slots
   end
 
   // Transmit shims: slot_ready answers a request held for at least a cycle,
-  // slot_busy rises in the cycle after it and falls at any time later, and a
-  // shim that is down gives neither. port_up is a register of tx_up and more.
+  // or a withdrawn one, slot_busy rises in the cycle after a load on offer
+  // is answered and falls at any time later, and a shim that is down gives
+  // neither. port_up is a register of tx_up and more.
   logic [NP-1:0] ready_last;
   logic [NP-1:0] busy_last;
   logic [NP-1:0] tx_up_last;
+  logic [NP-1:0] answered;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_last <= '0;
       busy_last  <= '0;
       tx_up_last <= '0;
+      answered   <= '0;
     end else begin
       ready_last <= slot_ready;
+      answered   <= slot_ready & slot_valid;
       busy_last  <= slot_busy;
       tx_up_last <= tx_up;
     end
@@ -301,9 +312,9 @@ module fv_slots
   for (genvar m = 0; m < NP; m++) begin : g_env_shim
     a_ready :
     assume property (@(posedge clk) !slot_ready[m] ||
-        (slot_valid[m] && load_waiting[m] && tx_up[m]));
+        ((load_waiting[m] || withdrawn[m]) && tx_up[m]));
     a_busy_rise :
-    assume property (@(posedge clk) !rst_n || !tx_up[m] || !ready_last[m] || slot_busy[m]);
+    assume property (@(posedge clk) !rst_n || !tx_up[m] || !answered[m] || slot_busy[m]);
     a_busy_loaded :
     assume property (@(posedge clk) !rst_n || !slot_busy[m] || busy_last[m] || ready_last[m]);
     a_busy_up :
@@ -323,13 +334,16 @@ module fv_slots
     assert property (@(posedge clk) !rst_n || !load_begin[m] || !in_flight[m]);
 
     // A load starts on a free slot of a port that is up, and is held until
-    // ready while the shim is up
+    // ready while the port is up. A load withdrawn when its port goes down
+    // keeps its data until the shim answers or the request is taken.
     p_load_free :
     assert property (@(posedge clk) !rst_n || !load_start[m] ||
         (!slot_busy[m] && port_up[m]));
     p_load_held :
-    assert property (@(posedge clk) !rst_n || !load_waiting[m] || !tx_up[m] ||
+    assert property (@(posedge clk) !rst_n || !load_waiting[m] || !tx_up[m] || !port_up[m] ||
         (slot_valid[m] && slot[m] == load_last[m]));
+    p_withdrawn_stable :
+    assert property (@(posedge clk) !rst_n || !withdrawn[m] || slot[m] == load_last[m]);
 
     // A clear releases the Sync in flight, so no load is released twice
     p_clear_in_flight :

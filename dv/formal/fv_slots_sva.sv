@@ -40,6 +40,8 @@ module fv_slots_sva
   logic [NP-1:0]               drop_waiting;
   logic [NP-1:0][         3:0] drop_age;
   logic                        request_loaded;
+  logic [NP-1:0]               withdrawn;
+  wc_onestep_slot_t [NP-1:0]   load_last;
 
   for (genvar m = 0; m < NP; m++) begin : g_track
     assign load_start[m] = slot_valid[m] && !load_waiting[m];
@@ -60,9 +62,15 @@ module fv_slots_sva
       drop_waiting   <= '0;
       drop_age       <= '0;
       request_loaded <= 1'b0;
+      withdrawn      <= '0;
+      load_last      <= '0;
     end else begin
       load_waiting <= slot_valid & ~slot_ready;
+      load_last    <= slot;
       for (int m = 0; m < NP; m++) begin
+        if (slot_ready[m] || take) withdrawn[m] <= 1'b0;
+        else if (load_waiting[m] && !slot_valid[m]) withdrawn[m] <= 1'b1;
+
         if (load_begin[m]) begin
           in_flight[m]     <= 1'b1;
           flight_domain[m] <= sync_tx_domain;
@@ -90,8 +98,11 @@ module fv_slots_sva
 
     s_load_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slot_valid[m] && !slot_ready[m] && tx_up[m] ##1 tx_up[m] |->
+        slot_valid[m] && !slot_ready[m] && tx_up[m] ##1 tx_up[m] && port_up[m] |->
         slot_valid[m] && $stable(slot[m]));
+
+    s_withdrawn_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) withdrawn[m] |-> slot[m] == load_last[m]);
 
     // Every clear releases a load in flight, and a dropped Sync is released
     // within eight cycles

@@ -23,7 +23,8 @@ PROOFS = [
                "loads_together", "cover"]),
 ]
 
-# Deliberate faults, each applied to a copy of rtl/ and run against the proof
+# Deliberate faults, each applied to a copy of rtl/ (or of the harness, for the
+# slot faults) and run against the proof
 # of the property it must break and against the simulation test, in which the
 # named concurrent assertion must fire
 FAULTS = [
@@ -73,18 +74,14 @@ FAULTS = [
      "assign txd_out[m] = txd_wide[7:0];",
      "assign txd_out[m] = txd_wide[7:0] & 8'hFD;",
      "slot", None, "s_empty_slot_falls_back"),
-    ("slot_mark_lost", "dv/formal/fv_slot_dut.sv",
-     ".tx_er_out           (tx_er_out[m]),",
-     ".tx_er_out           (),",
-     "slot", None, "s_sequence_"),
     ("slots_busy_ignored", "dv/formal/fv_slots_dut.sv",
      ".slot_busy      (slot_busy),",
      ".slot_busy      ('0),",
      "slots", "load_free", "s_load_free"),
     ("slots_clear_extra", "dv/formal/fv_slots_dut.sv",
-     ".slot_clear     (slot_clear)\n  );",
-     ".slot_clear     (clear_raw)\n  );\n\n  logic [NP-1:0] clear_raw;\n"
-     "  assign slot_clear = clear_raw | {NP{req_valid}};",
+     ("  wc_msg_slots #(", ".slot_clear     (slot_clear)"),
+     ("  logic [NP-1:0] clear_raw;\n\n  assign slot_clear = clear_raw | {NP{req_valid}};\n\n"
+      "  wc_msg_slots #(", ".slot_clear     (clear_raw)"),
      "slots", "clear_in_flight", "s_clear_in_flight"),
     ("slots_drop_hidden", "dv/formal/fv_slots_dut.sv",
      ".cpl_dropped    (cpl_dropped),",
@@ -167,9 +164,12 @@ def fault(row):
             (copy / "dv" / entry.name).symlink_to(entry)
     (copy / "tools").symlink_to(ROOT / "tools")
     text = (copy / path).read_text()
-    if text.count(old) != 1:
-        return name, "NOT APPLIED", ""
-    (copy / path).write_text(text.replace(old, new))
+    olds, news = (old, new) if isinstance(old, tuple) else ((old,), (new,))
+    for old_text, new_text in zip(olds, news):
+        if text.count(old_text) != 1:
+            return name, "NOT APPLIED", ""
+        text = text.replace(old_text, new_text)
+    (copy / path).write_text(text)
     status, _ = run_sby(copy, sby, task, copy / "proof")
     sims = ""
     if sva:

@@ -69,6 +69,8 @@ module tb_fv_slot;
   endfunction
 
   int loads = 0;
+  int withdrawals = 0;
+  int unsigned hold[NP] = '{default: 0};
   int inserted = 0;
   int fell_back = 0;
   int marked = 0;
@@ -81,11 +83,20 @@ module tb_fv_slot;
       frame_byte[m]  <= pick_byte(m, harness.in_frame[m] ? harness.position[m] + 7'd1 : 7'd0);
       stamp_ready[m] <= chance(80);
       slot_clear[m]  <= chance(1);
+      if (hold[m] != 0) hold[m]--;
       if (rst_n && tx_rst_n) begin
         if (slot_valid[m] && harness.slot_ready[m]) begin
           slot_valid[m] <= 1'b0;
           loads++;
-        end else if (!slot_valid[m] && !harness.slot_busy[m] && harness.tx_up[m] && chance(5)) begin
+        end else if (slot_valid[m] && chance(1)) begin
+          // Withdrawn as at link down, with a clear, and no new load on the
+          // port until the request would have been taken
+          slot_valid[m] <= 1'b0;
+          slot_clear[m] <= 1'b1;
+          hold[m] = 32;
+          withdrawals++;
+        end else if (!slot_valid[m] && hold[m] == 0 && !harness.slot_ready[m] &&
+                     !harness.slot_busy[m] && harness.tx_up[m] && chance(5)) begin
           slot_valid[m]                <= 1'b1;
           slot[m]                      <= '0;
           slot[m].domain               <= DOMAIN_W'($urandom % 2);
@@ -138,9 +149,9 @@ module tb_fv_slot;
     tx_rst_n = 1'b1;
     repeat (CYCLES / 4) @(negedge clk);
 
-    $display("loads %0d, one-step Syncs inserted %0d, fell back %0d, marked %0d", loads, inserted,
-             fell_back, marked);
-    if (loads > 200 && inserted > 50 && fell_back > 200) $display("TEST PASSED");
+    $display("loads %0d, withdrawn %0d, one-step Syncs inserted %0d, fell back %0d, marked %0d",
+             loads, withdrawals, inserted, fell_back, marked);
+    if (loads > 200 && withdrawals > 20 && inserted > 50 && fell_back > 200) $display("TEST PASSED");
     else $display("TEST FAILED: too little traffic");
     $finish;
   end

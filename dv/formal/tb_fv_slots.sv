@@ -15,6 +15,7 @@ module tb_fv_slots;
   logic                               tx_rst_n = 1'b0;
   logic       [      NP-1:0]          one_step_enable;
   logic       [      NP-1:0]          port_up;
+  wc_role_vec_t                       port_role;
   logic                               count_fast;
   logic                               sync_tx_valid;
   wc_tx_req_t                         sync_tx;
@@ -110,6 +111,7 @@ module tb_fv_slots;
         .txd_out    (txd_out[m]),
         .tx_er_out  (tx_er_out[m]),
         .slot_valid (slot_valid[m]),
+        .load_open  (slot_valid[m] || harness.load_waiting[m] || harness.withdrawn[m]),
         .slot       (slot[m]),
         .one_step_in(one_step_in[m])
     );
@@ -246,6 +248,7 @@ module tb_fv_slots;
       end
     end
     count_fast     <= chance(60);
+    if (chance(1)) port_role[$urandom % ND][$urandom % NP] <= chance(80) ? ROLE_MASTER : 2'($urandom);
     req_coin       <= chance(3);
     start_coin     <= chance(70);
     req_domain     <= DOMAIN_W'($urandom % ND);
@@ -298,6 +301,8 @@ module tb_fv_slots;
   initial begin
     one_step_enable = 2'b11;
     port_up = '0;
+    port_role = '0;
+    for (int d = 0; d < ND; d++) for (int m = 0; m < NP; m++) port_role[d][m] = ROLE_MASTER;
     cpl_tag = '0;
     cpl_dropped = '0;
     ram_rdata = '0;
