@@ -20,7 +20,7 @@ PROOFS = [
     ("tio_fifo", [None]),
     ("slot", [None]),
     ("slots", ["one_in_flight", "load_free", "load_held", "clear_in_flight", "drop_cleared",
-               "loads_together", "cover"]),
+               "loads_together", "withdrawn_stable", "cover"]),
 ]
 
 # Deliberate faults, each applied to a copy of rtl/ (or of the harness, for the
@@ -74,6 +74,14 @@ FAULTS = [
      "assign txd_out[m] = txd_wide[7:0];",
      "assign txd_out[m] = txd_wide[7:0] & 8'hFD;",
      "slot", None, "s_empty_slot_falls_back"),
+    ("slots_false_report", "dv/formal/fv_slots_dut.sv",
+     ".sync_rpt_valid (sync_rpt_valid),",
+     ".sync_rpt_valid (1'b1),",
+     "slots", "one_in_flight", "s_one_in_flight"),
+    ("slots_port_glitch", "dv/formal/fv_slots_dut.sv",
+     ".port_up        (port_up),",
+     ".port_up        (port_up & {NP{start_ok}}),",
+     "slots", "load_held", "s_load_held"),
     ("slots_busy_ignored", "dv/formal/fv_slots_dut.sv",
      ".slot_busy      (slot_busy),",
      ".slot_busy      ('0),",

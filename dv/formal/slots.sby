@@ -5,6 +5,7 @@ load_held
 clear_in_flight
 drop_cleared
 loads_together
+withdrawn_stable
 cover
 
 [options]
@@ -26,6 +27,7 @@ load_held: chformal -assert -remove */p_* */*.p_* %u */*p_load_held %d
 clear_in_flight: chformal -assert -remove */p_* */*.p_* %u */*p_clear_in_flight %d
 drop_cleared: chformal -assert -remove */p_* */*.p_* %u */*p_drop_cleared %d
 loads_together: chformal -assert -remove */p_* */*.p_* %u */*p_loads_together %d
+withdrawn_stable: chformal -assert -remove */p_* */*.p_* %u */*p_withdrawn_stable %d
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 flatten
 memory_map
