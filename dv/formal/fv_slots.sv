@@ -143,6 +143,7 @@ module fv_slots
   logic                                      request_loaded;
   logic                                      loading;
   logic             [NP-1:0]                 withdrawn;
+  wc_onestep_slot_t [NP-1:0]                 offered;
 
   for (genvar m = 0; m < NP; m++) begin : g_track
     assign load_start[m] = slot_valid[m] && !load_waiting[m];
@@ -169,10 +170,12 @@ module fv_slots
       request_loaded <= 1'b0;
       loading        <= 1'b0;
       withdrawn      <= '0;
+      offered        <= '0;
     end else begin
       load_waiting <= slot_valid & ~slot_ready;
       load_last    <= slot;
       for (int m = 0; m < NP; m++) begin
+        if (slot_valid[m]) offered[m] <= slot[m];
         if (slot_ready[m] || take) withdrawn[m] <= 1'b0;
         else if (load_waiting[m] && !slot_valid[m]) withdrawn[m] <= 1'b1;
 
@@ -343,7 +346,7 @@ module fv_slots
     assert property (@(posedge clk) !rst_n || !load_waiting[m] || !tx_up[m] || !port_up[m] ||
         (slot_valid[m] && slot[m] == load_last[m]));
     p_withdrawn_stable :
-    assert property (@(posedge clk) !rst_n || !withdrawn[m] || slot[m] == load_last[m]);
+    assert property (@(posedge clk) !rst_n || !withdrawn[m] || slot[m] == offered[m]);
 
     // A clear releases the Sync in flight, so no load is released twice
     p_clear_in_flight :

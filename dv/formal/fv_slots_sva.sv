@@ -41,6 +41,7 @@ module fv_slots_sva
   logic [NP-1:0][         3:0] drop_age;
   logic                        request_loaded;
   logic [NP-1:0]               withdrawn;
+  wc_onestep_slot_t [NP-1:0]                 offered;
   wc_onestep_slot_t [NP-1:0]   load_last;
 
   for (genvar m = 0; m < NP; m++) begin : g_track
@@ -63,11 +64,13 @@ module fv_slots_sva
       drop_age       <= '0;
       request_loaded <= 1'b0;
       withdrawn      <= '0;
+      offered        <= '0;
       load_last      <= '0;
     end else begin
       load_waiting <= slot_valid & ~slot_ready;
       load_last    <= slot;
       for (int m = 0; m < NP; m++) begin
+        if (slot_valid[m]) offered[m] <= slot[m];
         if (slot_ready[m] || take) withdrawn[m] <= 1'b0;
         else if (load_waiting[m] && !slot_valid[m]) withdrawn[m] <= 1'b1;
 
@@ -102,7 +105,7 @@ module fv_slots_sva
         slot_valid[m] && $stable(slot[m]));
 
     s_withdrawn_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) withdrawn[m] |-> slot[m] == load_last[m]);
+    assert property (@(posedge clk) disable iff (!rst_n) withdrawn[m] |-> slot[m] == offered[m]);
 
     // Every clear releases a load in flight, and a dropped Sync is released
     // within eight cycles

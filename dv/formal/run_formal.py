@@ -82,6 +82,13 @@ FAULTS = [
      ".port_up        (port_up),",
      ".port_up        (port_up & {NP{start_ok}}),",
      "slots", "load_held", "s_load_held"),
+    ("slots_withdrawn_changed", "dv/formal/fv_slots_dut.sv",
+     ("  wc_msg_slots #(", ".slot           (slot),"),
+     ("  wc_onestep_slot_t [NP-1:0] slot_raw;\n\n"
+      "  for (genvar m = 0; m < NP; m++) begin : g_fault\n"
+      "    assign slot[m] = slot_valid[m] ? slot_raw[m] : ~slot_raw[m];\n"
+      "  end\n\n  wc_msg_slots #(", ".slot           (slot_raw),"),
+     "slots", "withdrawn_stable", "s_withdrawn_stable"),
     ("slots_busy_ignored", "dv/formal/fv_slots_dut.sv",
      ".slot_busy      (slot_busy),",
      ".slot_busy      ('0),",
