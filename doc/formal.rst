@@ -3,9 +3,11 @@ Formal proofs
 
 The proofs cover the pairing of Sync and Follow_Up, which is where a relay can
 lose, duplicate or misplace a message in ways that random simulation seldom
-reaches, and the conservation of events in the event FIFO of time I/O. They run
+reaches, the conservation of events in the event FIFO of time I/O, and the
+one-step slot protocol between ``wc_msg`` and the transmit shims. They run
 on the small build ``WC_CFG_SMALL`` (two ports, two domains, an event FIFO of
-four entries) with SymbiYosys, and ``make formal`` runs all of them.
+four entries), or for the slot on the same sizes with both ports GMII, with
+SymbiYosys, and ``make formal`` runs all of them.
 
 We use three harnesses for the pairing and the FIFO. The first holds ``wc_sync`` alone, with its neighbours
 (the ALU, the peer-delay lookup and ``wc_msg``) replaced by free inputs under
@@ -65,10 +67,12 @@ Properties
      - abc pdr
      - proved
 
-The k-induction and pdr results are unbounded, the FIFO proofs included. The only bounded run is the
-BMC of ``p_rx_taken_offered``, which holds to depth 24. It was kept after the
-pairing was changed to wait for its offer, because it found the withdrawn
-Follow_Up that the pairing used to complete without ``rx_valid``.
+The k-induction and pdr results are unbounded, the FIFO proofs included. Two
+runs are bounded, the BMC of the shim harness of the one-step slot (depth 37,
+see below) and the BMC of ``p_rx_taken_offered``, which holds to depth 24. The
+latter was kept after the pairing was changed to wait for its offer, because
+it found the withdrawn Follow_Up that the pairing used to complete without
+``rx_valid``.
 
 A Follow_Up is identified by a watched triple. The harness takes a port, a
 domain and a sequenceId as free inputs held constant for the whole run, and
@@ -339,18 +343,334 @@ reset is applied in mid-traffic. The tests are listed in
        and drains, and a reset in mid-traffic
      - passes, seeds 1 to 3
 
+One-step slot protocol
+----------------------
+
+The one-step slot is shared by two units on two clocks, so we prove it from
+both sides with the other side left free under its interface rules. The
+shim harness ``fv_slot`` holds two GMII transmit shims (``wc_port_tx``) on one
+clock, each fed by a free frame source, with the core side of the slot given
+as free inputs that keep the loading rules of the port units specification.
+The loading harness ``fv_slots`` holds the slot loading of ``wc_msg``
+(``wc_msg_slots``) for two ports and two domains, with the rest of ``wc_msg``,
+the MAC and the shims left free under the rules of the transmit
+specification. What ``fv_slots`` assumes of the shims, ``fv_slot`` asserts, so
+the two halves meet. In simulation, ``tb_fv_slots`` wires ``wc_msg_slots`` to
+the real shims and frame sources, and checks both sets of properties and every
+assumption at once.
+
+A frame source sends 7 preamble bytes and the SFD, then a frame with
+destination 01-80-C2-00-00-0E and EtherType 0x88F7, whose every other byte is
+free, cut at any byte (as by a MAC underrun) and followed by a gap of at least
+12 bytes. A one-step Sync is a frame with messageType 0 and twoStepFlag clear
+at byte 20.
+
+Both harnesses track a port's slot. In ``fv_slot`` a slot counts as
+requested from the first cycle of a load until a one-step Sync passes its
+flags byte, which takes the slot whatever the outcome. A frame during whose
+stamp-to-flags window a load was open may give the slot back instead, as the
+port units specification allows for a slot that lands after the stamp, so
+such a frame leaves the slot requested. In ``fv_slots`` a
+port's one-step Sync is in flight from the cycle ``wc_msg_slots`` starts its
+load (``start`` with ``start_load[m]``) until it is released by the routed
+report of a Sync of that port and domain, a 'sent' completion of such a Sync,
+or ``slot_clear[m]``. A dropped completion releases nothing by itself and
+must be followed by a release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+     - Engine
+     - Result
+   * - ``p_one_in_flight``
+     - No load of a port starts while a one-step Sync of that port is in
+       flight.
+     - abc pdr
+     - proved
+   * - ``p_load_free``
+     - ``slot_valid`` rises only while ``slot_busy`` is low and the port is up.
+     - abc pdr
+     - proved
+   * - ``p_load_held``
+     - A load is held, every bit of ``slot`` unchanged, until ``slot_ready``
+       while the port and the shim are up.
+     - abc pdr
+     - proved
+   * - ``p_withdrawn_stable``
+     - A load withdrawn when its port goes down keeps ``slot`` unchanged until
+       the shim answers or the request is taken.
+     - abc pdr
+     - proved
+   * - ``p_clear_in_flight``
+     - ``slot_clear`` pulses only while a one-step Sync of the port is in
+       flight, so no load is released twice.
+     - abc pdr
+     - proved
+   * - ``p_drop_cleared``
+     - A dropped completion of the Sync in flight is followed by its release
+       within eight cycles.
+     - abc pdr
+     - proved
+   * - ``p_loads_together``
+     - All loads of one request start in the same cycle.
+     - abc pdr
+     - proved
+   * - ``p_empty_slot_falls_back``
+     - A one-step Sync whose port has no slot requested for its domainNumber
+       since the last one-step Sync took the slot leaves with twoStepFlag set,
+       or marked bad.
+     - BMC, depth 37 (yices)
+     - passes to depth 37
+   * - ``p_ready_offered``, ``p_busy_loaded``, ``p_busy_up``
+     - The shim gives ``slot_ready`` only for a load on offer or withdrawn,
+       raises ``slot_busy`` only in the cycle after ``slot_ready``, and holds
+       neither while it is down.
+     - BMC, depth 37 (yices)
+     - passes to depth 37
+   * - ``p_sequence_high_marked``, ``p_sequence_low_marked``
+     - A frame that got a correction and carries another sequenceId than the
+       slot requested is marked bad from the differing byte (44 or 45).
+     - simulation only
+     - passes in ``formal_slot``
+
+The three rules of the slot protocol map onto these properties. At most
+one one-step Sync in flight per port is ``p_one_in_flight``, with
+``p_load_free`` and ``p_loads_together`` for the load itself. Every loaded
+slot released exactly once is ``p_clear_in_flight`` and ``p_drop_cleared``
+together with the release rule of ``p_one_in_flight``. A Sync whose slot was
+not loaded leaving with twoStepFlag set is ``p_empty_slot_falls_back``, and
+the sequenceId case of the port units specification (a correction under
+another sequenceId is marked bad rather than flagged) is the pair of
+sequence properties.
+
+The BMC of ``fv_slot`` is bounded because each step past 37 cost about a
+minute of solver time in our runs, and abc pdr had not converged after six
+minutes. At depth 37 the first frame after reset reaches its flags byte (step
+30 at the earliest) with any load, withdrawal and clear before it, but a
+second frame and the sequenceId bytes are out of reach, which is why the
+sequence properties are checked in simulation only. The loading proofs are
+unbounded, and ``slots_cover`` shows that a load answered, a clear of a Sync
+in flight and a routed report of one are reached in the loading harness (by
+step 11).
+
+Environment of the loading harness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Neighbour
+     - Rule in the proof
+   * - Reset
+     - ``rst_n`` is low in the first cycle and high from then on.
+   * - Registers
+     - Domain numbers 0 and 20, a fixed egress latency, and
+       ``ONE_STEP_ENABLE`` free but constant after reset.
+   * - One-step request (``sync_tx``)
+     - A ``TXK_SYNC`` request with ``one_step`` set, ports and domain of the
+       build, held unchanged until ``take``.
+   * - Sync requests applied (``req_*``)
+     - Free, except none while a load is under way, and in the start cycle
+       only the request itself.
+   * - Picks and builds
+     - A one-step pick names a port whose ``one_step`` is high, in its
+       ``one_step_domain``, and no port twice before its build ends. A build
+       ends once, by ``build_abort``, ``build_two_step`` or ``sync_tlast``, or
+       when the port goes down or is cleared.
+   * - Reports and completions
+     - Free, except that a report or completion of the Sync in flight comes
+       only after its ``sync_tlast``.
+   * - Context RAM
+     - ``ram_grant`` only for a request, read data one cycle after a granted
+       read. The data are free.
+   * - Shims
+     - ``slot_ready`` only for a load on offer or withdrawn, ``slot_busy``
+       rising only in the cycle after ``slot_ready`` (and always after a load
+       on offer is answered), ``slot_busy`` falling at any time, neither while
+       the shim is down, and ``port_up`` high only after ``tx_up`` was.
+   * - Roles
+     - ``port_role`` is free.
+
+In ``fv_slot`` a load starts only while ``slot_busy`` is low and the shim is
+up, and keeps its data until ``slot_ready`` unless the shim goes down. It may
+be withdrawn before then, as ``wc_msg`` does when the port goes down, with a
+clear in the same cycle, and the port then gets no new load until 31 cycles
+after the withdrawn load started. Other clears and ``stamp_ready`` are free,
+and the count advances by 3 or 4 a cycle as seen from a 125 MHz port.
+
+Findings
+~~~~~~~~
+
+All four findings below were fixed, and the properties that found them now
+pass. They are kept here because each one shows its property failing on the
+RTL.
+
+1. **Clear after the take released the slot early** (``s_sequence_low_marked``,
+   simulation). A ``slot_clear`` that reached the shim after a frame had taken
+   the slot dropped ``slot_busy`` before byte 45, the next load replaced the
+   sequenceId that frame compared, and a frame with the correction of
+   sequenceId 0x01AC left unmarked with sequenceId 0x01AD. The frame that
+   took the slot now keeps it until its sequenceId has been compared.
+
+2. **Second load while the first Sync is sent** (``p_one_in_flight``, abc
+   pdr, depth 11). A port was loaded, flagged, picked and streamed to its
+   ``sync_tlast``, and its slot was free in the shim, but neither its report
+   nor its completion had returned. The next one-step request for the port
+   started a load at once, so two one-step Syncs of the port were in flight.
+   Such a port is now sent two-step at once.
+
+3. **Load withdrawn at link down** (``p_load_held``, abc pdr, depth 26).
+   When ``port_up`` fell during a load, ``slot_valid`` fell before
+   ``slot_ready`` while the shim was still up, and the shim completed the
+   withdrawn load. The withdrawal is now specified: it comes with a clear,
+   and the request, and with it ``slot``, is held until 31 cycles after the
+   loads started, by which time a shim that is up has answered.
+
+4. **Load restarted for the same request** (``p_loads_together``, abc pdr,
+   depth 13). After such a withdrawal, the port came up again while the
+   request was still held, and its load was started a second time. A port
+   given up now stays idle until the next request.
+
+A weakness remains outside the interface rules. In one simulation where the
+core withdrew loads without a clear, the shim kept the withdrawn slot without
+raising ``slot_busy``, took the next load into a full slot (its own assertion
+``a_load_when_empty``) and sent one-step Syncs with corrections other than
+their slots' (``a_one_step_correction``). The shim depends on the clear that
+comes with every withdrawal.
+
+Fault checks of the slot properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot harnesses are written from the port lists alone, so their faults are
+planted at the unit ports, in a copy of the harness wrapper, and not inside
+the RTL. ``p_loads_together`` has no planted fault, since finding 4 showed it
+failing on the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Fault
+     - Proof
+     - Simulation
+   * - ``p_empty_slot_falls_back``
+     - the shim's twoStepFlag bit is cleared on its way to the line
+     - counterexample
+     - ``s_empty_slot_falls_back`` fires
+   * - ``p_one_in_flight``
+     - ``wc_msg_slots`` sees a routed report in every cycle
+     - counterexample
+     - ``s_one_in_flight`` fires
+   * - ``p_load_held``
+     - ``wc_msg_slots`` sees its port down whenever ``start_ok`` is low
+     - counterexample
+     - ``s_load_held`` fires
+   * - ``p_withdrawn_stable``
+     - ``slot`` is inverted whenever ``slot_valid`` is low
+     - counterexample
+     - ``s_withdrawn_stable`` fires
+   * - ``p_load_free``
+     - ``wc_msg_slots`` sees ``slot_busy`` tied low
+     - counterexample
+     - ``s_load_free`` fires
+   * - ``p_clear_in_flight``
+     - every applied Sync request also pulses ``slot_clear`` on every port
+     - counterexample
+     - ``s_clear_in_flight`` fires
+   * - ``p_drop_cleared``
+     - ``wc_msg_slots`` sees ``cpl_dropped`` tied low
+     - counterexample
+     - ``s_drop_cleared`` fires
+
+The sequence properties were shown to fail on the RTL itself (finding 1)
+before the shim was fixed.
+
+Simulation of the slot properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Result
+   * - ``formal_slot``
+     - 200,000 cycles of loads on free slots, withdrawals with a clear, other
+       clears, and frames that are mostly one-step Syncs of the loaded domain
+       and sequenceId, with a core reset and a transmit reset in mid-traffic
+     - passes, seeds 1 to 3
+   * - ``formal_slots``
+     - 200,000 cycles of one-step requests, picks, builds, reports,
+       completions (15% dropped), role changes and link flaps into
+       ``wc_msg_slots`` and the real shims, with a core reset in mid-traffic
+     - passes, seeds 1 and 2
+
 Running
 -------
 
-``make formal`` runs ``dv/formal/run_formal.py``. It runs every proof in
-parallel, then the fault checks, prints one line per proof and fault, and
-exits non-zero if a proof is not proved or a fault is not caught. A full run
-took 50 s on an 8-core machine (the longest single proof, ``p_fup_ref``, 32 s)
-before the FIFO proof was added. With it, and with three jobs on a machine
-shared with other work, a full run took 292 s, of which the FIFO proof took
-106 s (33 s when run alone). Every proof passes, and every fault is caught by its simulation seeds and by
-its proof, which either fails or is left undecided by the induction step. Work folders
-are placed under ``build/formal``.
+``make formal`` runs ``dv/formal/run_formal.py``. It first checks that
+``sby``, ``yosys``, ``yosys-abc``, ``yices-smt2`` and the simulator are
+installed, then runs every proof (``JOBS`` at a time, by default one per
+core), then the fault checks, and prints one line per proof and fault and the
+CPU seconds of the whole run. It exits non-zero if a tool is missing, if a
+proof ends in anything but a pass (a counterexample, an undecided induction,
+a time-out after 30 minutes, a tool error, or a status file or log that does
+not say PASS), or if a fault is not applied, leaves its proof passing, or
+fails to fire its named assertion on both simulation seeds. A proof that
+fails with a counterexample and is listed by name in ``dv/known_issues.list``
+is printed as a known issue and does not fail the run. None is listed now.
+Every proof script also refuses to run when no assertion is left after the
+properties of the other tasks are removed, so a task cannot pass with
+nothing to prove.
+
+The last full run (``make formal BUILD=build/formal`` with ``JOBS=2``, on the
+shared 8-core machine) passed every proof and caught every fault. It took
+9 min 41 s and 709 CPU seconds (user and system time of the whole run), of
+which the proofs below took about 530 s of wall time in two parallel jobs
+and the fault checks the rest. Before the slot proofs were added the same
+run took 5 min 53 s and 394 CPU seconds. Work folders are placed under
+``build/formal/formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof run
+     - Engine
+     - Depth
+     - Wall time (s)
+   * - ``sync_pairing_taken_offered``
+     - smtbmc yices, BMC
+     - 24
+     - 40
+   * - ``sync_pairing_one_port``, ``_after_report``, ``_ref``, ``_once``,
+       ``_abandoned``
+     - smtbmc yices, k-induction
+     - 4
+     - 21, 32, 111, 45, 21
+   * - ``msg_guard``
+     - abc pdr
+     - unbounded
+     - 11
+   * - ``tio_fifo``
+     - abc pdr
+     - unbounded
+     - 76
+   * - ``slot``
+     - smtbmc yices, BMC
+     - 37
+     - 119
+   * - ``slots_one_in_flight``, ``_load_free``, ``_load_held``,
+       ``_clear_in_flight``, ``_drop_cleared``, ``_loads_together``,
+       ``_withdrawn_stable``
+     - abc pdr
+     - unbounded
+     - 8, 9, 8, 15, 18, 14, 38
+   * - ``slots_cover``
+     - smtbmc yices, cover
+     - 40
+     - 15
 
 Yosys reads the RTL with ``read_slang --ignore-assertions``, because its
 proofs take only immediate assertions and single-expression ``assert
@@ -370,8 +690,19 @@ Not covered
 - The write of the Follow_Up guard by ``wc_msg_records`` (only a matched report
   of a two-step Sync sets it) and the step from a committed frame to the
   stream. The guard proof starts from the word that the builder reads.
-- One-step egress. The harness drives a zero register image, so no port has
-  ``one_step_enable`` set and the one-step channel stays idle. One-step
-  receive is covered.
+- One-step egress in ``wc_sync``. Its harness drives a zero register image,
+  so no port has ``one_step_enable`` set and the one-step channel stays idle.
+  One-step receive is covered, and the slot protocol is covered by its own
+  harnesses.
+- The slot on XGMII, and the slot with the core and transmit clocks apart.
+  The slot harnesses run both shims on GMII and on the core clock, so the
+  crossing of the held-register handshake is exercised only for its order,
+  not its phase. The unit tests of ``wc_port_tx`` cover both.
+- A second one-step Sync after reset in the shim proof, and the sequenceId
+  bytes, which lie beyond its depth of 37. The simulation covers both.
+- Progress of a load in flight. The proofs show that a release comes only
+  from a report, a completion or a clear, and that a dropped Sync is released
+  within eight cycles, but not that every load is released, since a lost
+  report and a lost completion would leave it in flight.
 - The contents of a Follow_Up (correction, origin, rate). These are checked by
   the unit tests against the reference model.
