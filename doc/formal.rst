@@ -627,9 +627,9 @@ nothing to prove.
 
 The last full run (``make formal BUILD=build/formal`` with ``JOBS=2``, on the
 shared 8-core machine) passed every proof and caught every fault. It took
-9 min 41 s and 709 CPU seconds (user and system time of the whole run), of
-which the proofs below took about 530 s of wall time in two parallel jobs
-and the fault checks the rest. Before the slot proofs were added the same
+9 min 41 s and 709 CPU seconds (user and system time of the whole run). The
+proof runs below add up to 601 s of wall time, run two at a time, and the
+fault checks took the rest. Before the slot proofs were added the same
 run took 5 min 53 s and 394 CPU seconds. Work folders are placed under
 ``build/formal/formal``.
 
