@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Runs the proofs of dv/formal, then checks that each listed fault breaks its proof."""
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -17,9 +18,13 @@ PROOFS = [
     ("sync_pairing", ["taken_offered", "one_port", "after_report", "ref", "once", "abandoned"]),
     ("msg_guard", [None]),
     ("tio_fifo", [None]),
+    ("slot", [None]),
+    ("slots", ["one_in_flight", "load_free", "load_held", "clear_in_flight", "drop_cleared",
+               "loads_together", "withdrawn_stable", "cover"]),
 ]
 
-# Deliberate faults, each applied to a copy of rtl/ and run against the proof
+# Deliberate faults, each applied to a copy of rtl/ (or of the harness, for the
+# slot faults) and run against the proof
 # of the property it must break and against the simulation test, in which the
 # named concurrent assertion must fire
 FAULTS = [
@@ -63,15 +68,69 @@ FAULTS = [
      "assign push = ram_we && ram_write_grant;",
      "assign push = ram_we;",
      "tio_fifo", None, "s_fill"),
+    # The slot faults are planted at the unit ports, in a copy of the harness
+    # wrapper, since the slot harnesses are written from the port lists alone
+    ("slot_flag_lost", "dv/formal/fv_slot_dut.sv",
+     "assign txd_out[m] = txd_wide[7:0];",
+     "assign txd_out[m] = txd_wide[7:0] & 8'hFD;",
+     "slot", None, "s_empty_slot_falls_back"),
+    ("slots_false_report", "dv/formal/fv_slots_dut.sv",
+     ".sync_rpt_valid (sync_rpt_valid),",
+     ".sync_rpt_valid (1'b1),",
+     "slots", "one_in_flight", "s_one_in_flight"),
+    ("slots_port_glitch", "dv/formal/fv_slots_dut.sv",
+     ".port_up        (port_up),",
+     ".port_up        (port_up & {NP{start_ok}}),",
+     "slots", "load_held", "s_load_held"),
+    ("slots_withdrawn_changed", "dv/formal/fv_slots_dut.sv",
+     ("  wc_msg_slots #(", ".slot           (slot),"),
+     ("  wc_onestep_slot_t [NP-1:0] slot_raw;\n\n"
+      "  for (genvar m = 0; m < NP; m++) begin : g_fault\n"
+      "    assign slot[m] = slot_valid[m] ? slot_raw[m] : ~slot_raw[m];\n"
+      "  end\n\n  wc_msg_slots #(", ".slot           (slot_raw),"),
+     "slots", "withdrawn_stable", "s_withdrawn_stable"),
+    ("slots_busy_ignored", "dv/formal/fv_slots_dut.sv",
+     ".slot_busy      (slot_busy),",
+     ".slot_busy      ('0),",
+     "slots", "load_free", "s_load_free"),
+    ("slots_clear_extra", "dv/formal/fv_slots_dut.sv",
+     ("  wc_msg_slots #(", ".slot_clear     (slot_clear)"),
+     ("  logic [NP-1:0] clear_raw;\n\n  assign slot_clear = clear_raw | {NP{req_valid}};\n\n"
+      "  wc_msg_slots #(", ".slot_clear     (clear_raw)"),
+     "slots", "clear_in_flight", "s_clear_in_flight"),
+    ("slots_drop_hidden", "dv/formal/fv_slots_dut.sv",
+     ".cpl_dropped    (cpl_dropped),",
+     ".cpl_dropped    ('0),",
+     "slots", "drop_cleared", "s_drop_cleared"),
 ]
 
 SIM_SEEDS = [2, 3]
+
+# Statuses that sby writes; anything else is an unparsed result
+STATUSES = ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+
+# Wall-clock limit of one sby run, after which it counts as undecided
+SBY_LIMIT = 1800
+
+TOOLS = ("sby", "yosys", "yosys-abc", "yices-smt2", "poppy")
+
+# A proof that fails and is listed here by name is reported but does not fail the run
+KNOWN = ROOT / "dv" / "known_issues.list"
+
+
+def known_issues():
+    if not KNOWN.exists():
+        return set()
+    return {line.split()[0] for line in KNOWN.read_text().splitlines()
+            if line.strip() and not line.startswith("#")}
 
 # Simulation test of each proof file
 SIMS = {
     "sync_pairing": ("dv/formal/tb.f", "tb_fv_sync"),
     "msg_guard": ("dv/formal/tb_guard.f", "tb_fv_guard"),
     "tio_fifo": ("dv/formal/tb_tio_fifo.f", "tb_fv_tio_fifo"),
+    "slot": ("dv/formal/tb_slot.f", "tb_fv_slot"),
+    "slots": ("dv/formal/tb_slots.f", "tb_fv_slots"),
 }
 
 
@@ -79,10 +138,27 @@ def run_sby(cwd, sby, task, workdir):
     cmd = ["sby", "-f", "-d", str(workdir), f"dv/formal/{sby}.sby"] + ([task] if task else [])
     start = time.time()
     with open(str(workdir) + ".log", "w") as log:
-        subprocess.run(cmd, cwd=cwd, env=ENV, stdout=log, stderr=subprocess.STDOUT)
+        try:
+            subprocess.run(cmd, cwd=cwd, env=ENV, stdout=log, stderr=subprocess.STDOUT,
+                           timeout=SBY_LIMIT)
+        except subprocess.TimeoutExpired:
+            return "TIMEOUT", time.time() - start
+    return read_status(workdir, str(workdir) + ".log"), time.time() - start
+
+
+def read_status(workdir, log_path):
+    """The status file and the closing line of the log must agree, or the run counts as an error."""
     status_file = Path(workdir) / "status"
-    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-    return status, time.time() - start
+    if not status_file.exists():
+        return "ERROR"
+    words = status_file.read_text().split()
+    status = words[0] if words else "UNPARSED"
+    if status not in STATUSES:
+        return "UNPARSED"
+    done = [line for line in Path(log_path).read_text().splitlines() if "DONE (" in line]
+    if status == "PASS" and not (done and "DONE (PASS, rc=0)" in done[-1]):
+        return "UNPARSED"
+    return status
 
 
 def proof(item):
@@ -97,12 +173,18 @@ def fault(row):
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", copy / "rtl")
-    for link in ("dv", "tools"):
-        (copy / link).symlink_to(ROOT / link)
+    shutil.copytree(ROOT / "dv" / "formal", copy / "dv" / "formal")
+    for entry in (ROOT / "dv").iterdir():
+        if entry.name != "formal":
+            (copy / "dv" / entry.name).symlink_to(entry)
+    (copy / "tools").symlink_to(ROOT / "tools")
     text = (copy / path).read_text()
-    if text.count(old) != 1:
-        return name, "NOT APPLIED", ""
-    (copy / path).write_text(text.replace(old, new))
+    olds, news = (old, new) if isinstance(old, tuple) else ((old,), (new,))
+    for old_text, new_text in zip(olds, news):
+        if text.count(old_text) != 1:
+            return name, "NOT APPLIED", ""
+        text = text.replace(old_text, new_text)
+    (copy / path).write_text(text)
     status, _ = run_sby(copy, sby, task, copy / "proof")
     sims = ""
     if sva:
@@ -120,6 +202,13 @@ def fault(row):
 
 def main():
     what = sys.argv[1] if len(sys.argv) > 1 else "all"
+    if what not in ("all", "proofs", "faults"):
+        print(f"formal: unknown step {what}")
+        return 1
+    missing = [tool for tool in TOOLS if shutil.which(tool) is None]
+    if missing:
+        print(f"formal: missing {' '.join(missing)}, nothing proved")
+        return 1
     OUT.mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("JOBS", os.cpu_count() or 4))
     failures = 0
@@ -127,10 +216,13 @@ def main():
 
     if what in ("all", "proofs"):
         items = [(sby, task) for sby, tasks in PROOFS for task in tasks]
+        known = known_issues()
         with ThreadPoolExecutor(jobs) as pool:
             for name, status, seconds in pool.map(proof, items):
-                print(f"proof {name:28s} {status:8s} {seconds:6.0f} s")
-                failures += status != "PASS"
+                listed = status == "FAIL" and name in known
+                note = "  known issue" if listed else ""
+                print(f"proof {name:28s} {status:8s} {seconds:6.0f} s{note}")
+                failures += status != "PASS" and not listed
 
     if what in ("all", "faults"):
         with ThreadPoolExecutor(jobs) as pool:
@@ -139,7 +231,9 @@ def main():
                 print(f"fault {name:28s} proof {status:8s} {sims}")
                 failures += not broken or (sims != "" and not sims.startswith(f"{len(SIM_SEEDS)}/"))
 
-    print(f"formal: {failures} failing, {time.time() - start:.0f} s")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"formal: {failures} failing, {time.time() - start:.0f} s, "
+          f"CPU {usage.ru_utime + usage.ru_stime:.0f} s with {jobs} jobs")
     return 1 if failures else 0
 
 

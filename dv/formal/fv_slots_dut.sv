@@ -1,0 +1,102 @@
+// Slot loading of wc_msg at two ports and two domains
+module fv_slots_dut
+  import wc_pkg::*;
+  import wc_msg_pkg::*;
+#(
+    localparam wc_cfg_t CFG = '{
+        num_ports: 2,
+        num_domains: 2,
+        xgmii_ports: 16'h0000,
+        path_trace_entries: 8,
+        event_fifo_depth: 4
+    },
+    localparam int unsigned NP = CFG.num_ports
+) (
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  wc_regs_t                                   regs,
+    input  logic             [      NP-1:0]            port_up,
+    input  wc_role_vec_t                               port_role,
+    input  logic             [ COUNT_W-1:0]            count,
+    input  logic                                       sync_tx_valid,
+    input  wc_tx_req_t                                 sync_tx,
+    input  logic                                       start_ok,
+    output logic                                       start,
+    output logic             [      NP-1:0]            start_load,
+    output logic                                       take,
+    output logic             [      NP-1:0]            flag_set,
+    output logic             [DOMAIN_W-1:0]            load_domain,
+    input  logic                                       req_valid,
+    input  logic             [DOMAIN_W-1:0]            req_domain,
+    input  logic             [      NP-1:0]            req_ports,
+    input  logic                                       pick_valid,
+    input  job_t                                       pick_job,
+    input  logic                                       build_abort,
+    input  logic                                       build_two_step,
+    input  logic             [  PORT_W-1:0]            done_port,
+    input  logic             [      NP-1:0]            sync_tlast,
+    input  logic             [      NP-1:0]            cpl_valid,
+    input  logic             [      NP-1:0][      7:0] cpl_tag,
+    input  logic             [      NP-1:0]            cpl_dropped,
+    input  wc_tx_rpt_t                                 rpt,
+    input  logic                                       sync_rpt_valid,
+    input  logic                                       sync_rpt_ready,
+    output logic             [      NP-1:0]            one_step,
+    output logic             [      NP-1:0][DOMAIN_W-1:0] one_step_domain,
+    output ram_op_t                                    ram_op,
+    input  logic                                       ram_grant,
+    input  logic                                       ram_rsp_valid,
+    input  logic             [CTX_DATA_W-1:0]          ram_rdata,
+    output logic             [      NP-1:0]            slot_valid,
+    output wc_onestep_slot_t [      NP-1:0]            slot,
+    input  logic             [      NP-1:0]            slot_ready,
+    input  logic             [      NP-1:0]            slot_busy,
+    output logic             [      NP-1:0]            slot_clear
+);
+
+  wc_msg_slots #(
+      .CFG(CFG)
+  ) u_slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs           (regs),
+      .port_up        (port_up),
+      .port_role      (port_role),
+      .count          (count),
+      .sync_tx_valid  (sync_tx_valid),
+      .sync_tx        (sync_tx),
+      .start_ok       (start_ok),
+      .start          (start),
+      .start_load     (start_load),
+      .take           (take),
+      .flag_set       (flag_set),
+      .load_domain    (load_domain),
+      .req_valid      (req_valid),
+      .req_domain     (req_domain),
+      .req_ports      (req_ports),
+      .pick_valid     (pick_valid),
+      .pick_job       (pick_job),
+      .build_abort    (build_abort),
+      .build_two_step (build_two_step),
+      .done_port      (done_port),
+      .sync_tlast     (sync_tlast),
+      .cpl_valid      (cpl_valid),
+      .cpl_tag        (cpl_tag),
+      .cpl_dropped    (cpl_dropped),
+      .rpt            (rpt),
+      .sync_rpt_valid (sync_rpt_valid),
+      .sync_rpt_ready (sync_rpt_ready),
+      .one_step       (one_step),
+      .one_step_domain(one_step_domain),
+      .ram_op         (ram_op),
+      .ram_grant      (ram_grant),
+      .ram_rsp_valid  (ram_rsp_valid),
+      .ram_rdata      (ram_rdata),
+      .slot_valid     (slot_valid),
+      .slot           (slot),
+      .slot_ready     (slot_ready),
+      .slot_busy      (slot_busy),
+      .slot_clear     (slot_clear)
+  );
+
+endmodule
