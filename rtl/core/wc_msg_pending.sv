@@ -150,6 +150,7 @@ module wc_msg_pending
   logic                  sync_write;
   logic                  sync_ref_room;
   logic                  sync_reason_room;
+  logic                  sync_evt_cancel;
   logic                  sync_accept;
   logic                  sync_discard;
   logic                  sync_one_step;
@@ -479,8 +480,6 @@ module wc_msg_pending
   // Counter events; a Sync discard keeps only its reason
   // One reason for every held Sync discard; a request of the other reason
   // waits until they are all counted
-  logic sync_evt_cancel;
-
   always_comb begin
     for (int p = 0; p < NP; p++) begin
       sync_evt[p] =
