@@ -304,12 +304,17 @@ module wc_dut_harness
   int reset_violations = 0;
   bit core_in_reset = 0;
 
-  always @(posedge core_clk)
-    if (core_in_reset && (awready || wready || arready || m_axis_tvalid != '0)) begin
-      reset_violations++;
-      if (reset_violations < 5)
-        $error("[harness %0d] core in reset but awready %b wready %b arready %b tvalid %b", INST,
-               awready, wready, arready, m_axis_tvalid);
+  // The check sleeps outside a core reset rather than wake on every core edge
+  initial
+    forever begin
+      if (!core_in_reset) @(posedge core_in_reset);
+      @(posedge core_clk);
+      if (core_in_reset && (awready || wready || arready || m_axis_tvalid != '0)) begin
+        reset_violations++;
+        if (reset_violations < 5)
+          $error("[harness %0d] core in reset but awready %b wready %b arready %b tvalid %b",
+                 INST, awready, wready, arready, m_axis_tvalid);
+      end
     end
 
   task automatic hold_core_reset(bit value);
@@ -349,16 +354,16 @@ module wc_dut_harness
 
   function automatic bit mac_line_busy(int p);
     case (p)
-      0: return port[0].mac.phy.symbols.size() != 0;
-      1: return port[1].mac.phy.symbols.size() != 0;
-      2: return port[2].mac.phy.symbols.size() != 0;
-      3: return port[3].mac.phy.symbols.size() != 0;
-      4: return port[4].mac.phy.symbols.size() != 0;
-      5: return port[5].mac.phy.symbols.size() != 0;
-      6: return port[6].mac.phy.symbols.size() != 0;
-      7: return port[7].mac.phy.symbols.size() != 0;
-      8: return port[8].mac.phy.symbols.size() != 0;
-      9: return port[9].mac.phy.symbols.size() != 0;
+      0: return port[0].mac.phy.backlog() != 0;
+      1: return port[1].mac.phy.backlog() != 0;
+      2: return port[2].mac.phy.backlog() != 0;
+      3: return port[3].mac.phy.backlog() != 0;
+      4: return port[4].mac.phy.backlog() != 0;
+      5: return port[5].mac.phy.backlog() != 0;
+      6: return port[6].mac.phy.backlog() != 0;
+      7: return port[7].mac.phy.backlog() != 0;
+      8: return port[8].mac.phy.backlog() != 0;
+      9: return port[9].mac.phy.backlog() != 0;
       default: return 0;
     endcase
   endfunction
@@ -457,16 +462,16 @@ module wc_dut_harness
   // Symbols the MAC still has to put on the line of port p
   function automatic int mac_backlog(int p);
     case (p)
-      0: return port[0].mac.phy.symbols.size();
-      1: return port[1].mac.phy.symbols.size();
-      2: return port[2].mac.phy.symbols.size();
-      3: return port[3].mac.phy.symbols.size();
-      4: return port[4].mac.phy.symbols.size();
-      5: return port[5].mac.phy.symbols.size();
-      6: return port[6].mac.phy.symbols.size();
-      7: return port[7].mac.phy.symbols.size();
-      8: return port[8].mac.phy.symbols.size();
-      9: return port[9].mac.phy.symbols.size();
+      0: return port[0].mac.phy.backlog();
+      1: return port[1].mac.phy.backlog();
+      2: return port[2].mac.phy.backlog();
+      3: return port[3].mac.phy.backlog();
+      4: return port[4].mac.phy.backlog();
+      5: return port[5].mac.phy.backlog();
+      6: return port[6].mac.phy.backlog();
+      7: return port[7].mac.phy.backlog();
+      8: return port[8].mac.phy.backlog();
+      9: return port[9].mac.phy.backlog();
       default: return 0;
     endcase
   endfunction

@@ -73,7 +73,7 @@ module wc_link #(
     kept_d = (dropping || !up) ? (XGMII ? XGMII_IDLE : 64'd0) : txd;
     kept_c = (dropping || !up) ? (XGMII ? 8'hFF : 8'h00) : txc;
     words.push_back('{$realtime + delay_ns, kept_d, kept_c});
-    ->word_in;
+    if (words.size() == 1) ->word_in;
   end
 
   // The receive clock is the delayed transmit clock, inverted so that it samples mid-bit. It
@@ -82,12 +82,13 @@ module wc_link #(
   assign rx_clk = rx_level;
   always @(tx_clk) begin
     edges.push_back('{$realtime + delay_ns, !tx_clk});
-    ->edge_in;
+    if (edges.size() == 1) ->edge_in;
   end
 
   // Delay lines. Every change is queued with its value and played out at its due time. An
   // intra-assignment delay would do the same in one line, but Verilator 5.052 takes its
-  // right-hand side when the delay ends rather than when it starts.
+  // right-hand side when the delay ends rather than when it starts. A line waits on its event
+  // only when its queue is empty, so only the first entry triggers it.
   initial
     forever begin
       while (words.size() == 0) @(word_in);

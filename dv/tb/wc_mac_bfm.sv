@@ -158,13 +158,14 @@ module wc_mac_bfm
       void'(late_tag.pop_front());
     end
 
-    cpl_valid <= 0;
-    cpl_dropped <= 0;
     if (completions.size() != 0 && completion_due[0] <= $realtime) begin
       cpl_valid <= 1;
       cpl_tag <= completions.pop_front();
       cpl_dropped <= completion_dropped.pop_front();
       void'(completion_due.pop_front());
+    end else if (cpl_valid) begin
+      cpl_valid <= 0;
+      cpl_dropped <= 0;
     end
   end
 

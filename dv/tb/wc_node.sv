@@ -119,7 +119,9 @@ module wc_node
       while (mon.frames.size() == 0) @(mon.got_frame);
       f = mon.frames.pop_front();
       if (keep) received.push_back(f);
-      if (f.error || !fcs_ok(f.data)) continue;
+      // The FCS is checked only on frames that can be gPTP, which leaves out the background
+      if (f.error || f.data.size() < 48 || f.data[12] != 8'h88 || f.data[13] != 8'hF7) continue;
+      if (!fcs_ok(f.data)) continue;
       m = parse_frame(f.data);
       if (m == null) continue;
       case (m.msg_type)

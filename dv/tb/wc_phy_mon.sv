@@ -75,7 +75,7 @@ module wc_phy_mon
         if (c[1]) current.error = 1;
         take(d[7:0], 1'b0, 0);
       end else if (active) finish();
-    end else begin
+    end else if (active || (c[0] && d[7:0] == 8'hFB) || (c[4] && d[39:32] == 8'hFB)) begin
       for (int lane = 0; lane < 8; lane++) begin
         automatic logic [7:0] b = d[8*lane+:8];
         if (!active) begin

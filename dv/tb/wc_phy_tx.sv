@@ -10,10 +10,6 @@ module wc_phy_tx
     output logic [ 7:0] txc
 );
 
-  localparam int MARK_NONE = 0;
-  localparam int MARK_SFD = 1;
-  localparam int MARK_LAST = 2;
-
   // Settings
   bit background = 0;
   int background_size = 1518;
@@ -32,8 +28,15 @@ module wc_phy_tx
   int background_sent = 0;
   int current_id = 0;
   bit current_high = 0;
-  phy_symbol_t symbols[$];
   int idle_run = 100;
+
+  // Frame on the line: preamble, SFD, frame bytes and, at XGMII, the Start and Terminate
+  // characters around them. Symbols are read from the frame by position, so nothing is
+  // queued per byte.
+  localparam int SFD_POSITION = 7;
+  bytes_t line_frame;
+  int position = 0;
+  int length = 0;
 
   // One-step frames get their origin timestamp when their SFD goes out
   longint stamp_epoch = 0;
@@ -47,45 +50,31 @@ module wc_phy_tx
     return id;
   endfunction
 
+  // Symbols still to go out for the frame on the line
+  function automatic int backlog();
+    return length - position;
+  endfunction
+
   function automatic bit busy();
-    return symbols.size() != 0 || high_q.size() != 0;
+    return position < length || high_q.size() != 0;
   endfunction
 
   function automatic void load(bytes_t frame, int id);
-    phy_symbol_t s;
-    s.id = id;
-    s.mark = MARK_NONE;
-    if (XGMII) begin
-      s.ctl = 1;
-      s.data = 8'hFB;
-      symbols.push_back(s);
-      s.ctl = 0;
-      repeat (6) begin
-        s.data = 8'h55;
-        symbols.push_back(s);
-      end
-    end else begin
-      s.ctl = 0;
-      repeat (7) begin
-        s.data = 8'h55;
-        symbols.push_back(s);
-      end
+    line_frame = frame;
+    current_id = id;
+    position = 0;
+    length = SFD_POSITION + 1 + frame.size() + (XGMII ? 1 : 0);
+  endfunction
+
+  // Symbol at a position of the frame on the line: control flag and data
+  function automatic logic [8:0] symbol(int at);
+    if (at > SFD_POSITION) begin
+      if (at - SFD_POSITION - 1 < line_frame.size()) return {1'b0, line_frame[at-SFD_POSITION-1]};
+      return {1'b1, 8'hFD};
     end
-    s.data = 8'hD5;
-    s.mark = MARK_SFD;
-    symbols.push_back(s);
-    s.mark = MARK_NONE;
-    foreach (frame[i]) begin
-      s.data = frame[i];
-      if (!XGMII && i == frame.size() - 1) s.mark = MARK_LAST;
-      symbols.push_back(s);
-    end
-    if (XGMII) begin
-      s.ctl = 1;
-      s.data = 8'hFD;
-      s.mark = MARK_LAST;
-      symbols.push_back(s);
-    end
+    if (at == SFD_POSITION) return {1'b0, 8'hD5};
+    if (XGMII && at == 0) return {1'b1, 8'hFB};
+    return {1'b0, 8'h55};
   endfunction
 
   // Priority frames first, then background, never preempting a frame on the wire
@@ -106,24 +95,20 @@ module wc_phy_tx
   endfunction
 
   function automatic void stamp(int id, real launch);
-    bytes_t frame;
-    int count = 0;
-    while (count < symbols.size() && symbols[count].id == id && !symbols[count].ctl) begin
-      frame.push_back(symbols[count].data);
-      count++;
-    end
-    stamp_origin(frame, stamp_epoch + longint'(launch * real'(SCALE)), stamp_extra[id]);
-    for (int i = 0; i < count; i++) symbols[i].data = frame[i];
+    stamp_origin(line_frame, stamp_epoch + longint'(launch * real'(SCALE)), stamp_extra[id]);
     stamp_extra.delete(id);
   endfunction
 
-  function automatic void note(phy_symbol_t s, int lane);
-    if (s.id == 0) return;
-    if (s.mark == MARK_SFD) sfd_launch[s.id] = $realtime + lane * 0.8;
-    if (s.mark == MARK_SFD && stamp_extra.exists(s.id))
-      stamp(s.id, sfd_launch[s.id] + tx_point_after_sfd(XGMII));
-    if (s.mark == MARK_LAST) begin
-      done_time[s.id] = $realtime;
+  // Bookkeeping as a symbol leaves: SFD launch time, one-step stamp, end of frame
+  function automatic void note(int at, int lane);
+    if (current_id == 0) return;
+    if (at == SFD_POSITION) begin
+      sfd_launch[current_id] = $realtime + lane * 0.8;
+      if (stamp_extra.exists(current_id))
+        stamp(current_id, sfd_launch[current_id] + tx_point_after_sfd(XGMII));
+    end
+    if (at == length - 1) begin
+      done_time[current_id] = $realtime;
       ->frame_done;
     end
   endfunction
@@ -136,30 +121,32 @@ module wc_phy_tx
   always @(posedge clk) begin
     logic [63:0] d;
     logic [ 7:0] c;
-    phy_symbol_t s;
+    logic [ 8:0] s;
     if (!XGMII) begin
       d = 0;
       c = 0;
-      if (symbols.size() == 0 && idle_run >= 12) void'(pick_next());
-      if (symbols.size() != 0) begin
-        s = symbols.pop_front();
-        d[7:0] = s.data;
+      if (position >= length && idle_run >= 12) void'(pick_next());
+      if (position < length) begin
+        s = symbol(position);
+        d[7:0] = s[7:0];
         c[0] = 1;
-        note(s, 0);
+        note(position, 0);
+        position++;
         idle_run = 0;
       end else idle_run++;
     end else begin
       for (int lane = 0; lane < 8; lane++) begin
-        if (symbols.size() == 0 && idle_run >= 12 && (lane == 0 || lane == 4)) begin
+        if (position >= length && idle_run >= 12 && (lane == 0 || lane == 4)) begin
           automatic bit allowed = start_lane_mode == 2 ? ($urandom % 2 == 0 || lane == 4) :
               lane == start_lane_mode;
           if (allowed) void'(pick_next());
         end
-        if (symbols.size() != 0) begin
-          s = symbols.pop_front();
-          d[8*lane+:8] = s.data;
-          c[lane] = s.ctl;
-          note(s, lane);
+        if (position < length) begin
+          s = symbol(position);
+          d[8*lane+:8] = s[7:0];
+          c[lane] = s[8];
+          note(position, lane);
+          position++;
           idle_run = 0;
         end else begin
           d[8*lane+:8] = 8'h07;
