@@ -10,6 +10,8 @@ RTL = "rtl/"
 SHIPPED_FILELIST = "rtl/wc_gptp.f"
 EXCLUSIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "exclusions.list")
 SIMULATION_ONLY = "simulation-only code (`ifndef SYNTHESIS)"
+TARGET = 90.0
+COVER_POINTS = "dv/coverage/wc_cover_points.sv"
 
 
 def read_points(path):
@@ -23,6 +25,34 @@ def read_points(path):
             fields["count"] = int(match.group(2))
             points.append(fields)
     return points
+
+
+def cover_bins(points):
+    # Covergroup bins by group, coverpoint and bin, summed over instances
+    bins = defaultdict(int)
+    for point in points:
+        if point.get("t") == "covergroup":
+            group, coverpoint, name = point["h"].split(".")[-3:]
+            bins[(group, coverpoint, name)] += point["count"]
+    return bins
+
+
+def declared_bins(path):
+    # Bins as written in the cover point module, so that a bin missing from the data still counts
+    declared = []
+    group = coverpoint = None
+    with open(path, encoding="utf-8") as source:
+        for text in source:
+            match = re.match(r"\s*covergroup\s+(\w+)", text)
+            if match:
+                group = match.group(1)
+            match = re.match(r"\s*(\w+)\s*:\s*coverpoint\b", text)
+            if match:
+                coverpoint = match.group(1)
+            match = re.match(r"\s*bins\s+(\w+)\s*=", text)
+            if match and group and coverpoint:
+                declared.append((group, coverpoint, match.group(1)))
+    return declared
 
 
 def line_set(spec, first):
@@ -127,7 +157,7 @@ def main():
     merged_points = defaultdict(lambda: [0, set()])
     for point in points:
         path = os.path.normpath(point.get("f", ""))
-        if not path.startswith(RTL):
+        if not path.startswith(RTL) or point.get("t") not in ("line", "branch"):
             continue
         first = int(point["l"])
         key = (path, first, point.get("n"), point.get("o"))
@@ -165,6 +195,9 @@ def main():
         total = [a + b for a, b in zip(total, figures)]
         print(row(path, *figures))
     print(row("Total", *total))
+    for label, hit, count in (("lines", total[0], total[1]), ("branches", total[2], total[3])):
+        if not count or 100.0 * hit / count < TARGET:
+            errors.append(f"{label} {percent(hit, count).strip()} below the {TARGET:.0f}% target")
 
     if excluded:
         print("\nExcluded points (line, branch):")
@@ -180,6 +213,23 @@ def main():
         print(f"\nFiles of {SHIPPED_FILELIST} that no testbench compiles:")
         for path in missing:
             print(f"  {path}")
+
+    # Cover points of the test plan: every declared bin must be hit
+    hits = cover_bins(points)
+    declared = declared_bins(COVER_POINTS)
+    unknown = sorted(set(hits) - set(declared))
+    missed = [key for key in declared if hits.get(key, 0) == 0]
+    print(f"\nCover points: {len(declared) - len(missed)} of {len(declared)} bins hit")
+    print(f"  {'Group':22} {'Coverpoint':12} {'Bin':22} {'Hits':>8}")
+    for key in declared:
+        print(f"  {key[0]:22} {key[1]:12} {key[2]:22} {hits.get(key, 0):>8}")
+    for key in unknown:
+        errors.append(f"cover point in the data but not in {COVER_POINTS}: {'.'.join(key)}")
+    if not any(point.get("t") == "covergroup" for point in points):
+        errors.append("no covergroup data")
+    if missed:
+        errors.append(f"{len(missed)} cover point bins never hit: "
+                      + ", ".join(".".join(key) for key in missed))
 
     for error in errors:
         print(f"error: {error}")

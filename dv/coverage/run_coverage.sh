@@ -20,9 +20,12 @@ compile_opt="-O1 -fno-inline -fno-tree-pta"
 # built at -O2. Only their one large coroutine keeps the cheap options (large_files.mk).
 top_compile_opt="-O2"
 export TOP_RUN_TIMEOUT=${TOP_RUN_TIMEOUT:-7200}
-verilate_options=(--cc --exe --main --timing --assert --coverage-line
+verilate_options=(--cc --exe --main --timing --assert --coverage-line --coverage-user
   --x-assign unique --x-initial unique -Wno-fatal
   dv/coverage/coverage.vlt --prefix Vtb -o sim)
+
+# The test plan's cover points are bound into every build of the whole design
+cover_points=dv/coverage/cover_points.f
 
 rm -rf "$out/obj" "$out/runs" "$out/annotated" "$out/merged.dat"
 mkdir -p "$out/obj" "$out/runs"
@@ -31,7 +34,7 @@ mkdir -p "$out/obj" "$out/runs"
 if [ -n "${TEST_LIST:-}" ]; then
   lists=$TEST_LIST
 else
-  lists=$(ls dv/unit/*/tests.list dv/*/tests.list 2>/dev/null)
+  lists=$(ls dv/unit/*/tests.list dv/*/tests.list dv/net/tests_short.list 2>/dev/null)
 fi
 [ -n "$lists" ] || { echo "no test list"; exit 1; }
 cat $lists | grep -v '^\s*#' | grep -v '^\s*$' | while read -r name filelist top seeds flags; do
@@ -72,6 +75,7 @@ done <"$out/builds.txt" | sort -rn | awk '{ print $2 }')
   echo "all: $(echo $order)"
   while read -r key filelist top flags; do
     params=$(for word in $flags; do [[ $word == -G* ]] && printf ' %s' "$word"; done)
+    source_bytes "$filelist" | grep -qx rtl/wc_gptp.sv && params="$params -f $cover_points"
     if top_level "$filelist"; then
       make_options="-f Vtb.mk -f $root/dv/coverage/large_files.mk OPT_FAST=\"$top_compile_opt\" OPT_SLOW=-O1 OPT_GLOBAL=-O2"
     else
@@ -156,5 +160,6 @@ while read -r status name rest; do
     failed=1
   fi
 done < <(grep -v '^PASS' "$out/results.txt")
-echo "coverage took $((SECONDS - start)) s, of which builds $build_time s, with $jobs jobs"
+cpu=$(times | awk 'NR == 2 { split($1, u, "m"); split($2, s, "m"); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }')
+echo "coverage took $((SECONDS - start)) s and $cpu CPU seconds, of which builds $build_time s, with $jobs jobs"
 exit "$failed"
