@@ -1,14 +1,24 @@
-Line and branch coverage
-========================
+Coverage
+========
 
-The simulator that runs the test suite has no coverage, so we measure line and
-branch coverage by running the same testbenches a second time under Verilator
-5.052. ``make coverage`` reads the same test lists as ``make test``
-(``dv/unit/*/tests.list`` and ``dv/*/tests.list``), so a new list is picked up
-without any change to the flow. Every test line is run on every one of its
+The simulator that runs the test suite counts no coverage, so we measure line
+and branch coverage by running the same testbenches a second time under
+Verilator 5.052. ``make coverage`` reads the same test lists as ``make test``
+(``dv/unit/*/tests.list`` and ``dv/*/tests.list``) and the short forms of the
+network tests (``dv/net/tests_short.list``), so a new list is picked up without
+any change to the flow. Every test line is run on every one of its
 seeds, the coverage data of the passing runs is merged with
-``verilator_coverage``, and the figures are given for the files under ``rtl/``
-only.
+``verilator_coverage``, and ``dv/coverage/report.py`` gives the figures for the
+files under ``rtl/`` and the hits of the test plan's cover points.
+
+The target is met when all three of these hold over the files of
+``rtl/wc_gptp.f``, and ``make coverage`` fails otherwise:
+
+- at least 90% of lines are hit;
+- at least 90% of branches are hit;
+- every bin of every cover point is hit at least once.
+
+A bin that is never hit is listed by name in the report, and the target fails.
 
 How it is measured
 ------------------
@@ -30,11 +40,16 @@ until last.
    * - ``--coverage-line``
      - Line points on every procedural block and branch points on every
        decision arm.
+   * - ``--coverage-user``
+     - Covergroup bins of the cover points (below).
+   * - ``dv/coverage/cover_points.f``
+     - Added to every build that compiles ``rtl/wc_gptp.sv``. It binds
+       ``wc_cover_points`` into each ``wc_gptp``.
    * - ``--x-assign unique --x-initial unique``
      - Lets a run start from a random state (see below).
    * - ``dv/coverage/coverage.vlt``
-     - Turns coverage off for ``dv/``, which makes the models smaller and
-       keeps testbench points out of the data.
+     - Turns line coverage off for ``dv/``, which makes the models smaller and
+       keeps testbench points out of the data. Covergroups are still counted.
    * - C++ ``-O1 -fno-inline -fno-tree-pta``
      - Some testbenches expand their tasks into one coroutine of several
        megabytes. On the largest (``rx_dispatch``) gcc took about 440 s of CPU
@@ -56,14 +71,13 @@ stream in the two tools, so a seed that passes in one can fail in the other.
 
 A run passes when it exits with 0 and its output holds ``TEST PASSED``. Only
 passing runs add coverage data. A testbench that does not build, and a run
-that fails or passes its time limit, are listed by name
-with the first error line, and ``make coverage`` then exits with 1 after the
-report. A run of a test named in ``dv/known_issues.list`` is listed as a known
-issue and does not fail the target, as in ``make test``. The limit is
-``RUN_TIMEOUT`` (900 s of wall time) for the unit, formal and system
-testbenches and ``TOP_RUN_TIMEOUT`` (7,200 s) for the chain and network
-testbenches. The second is set from the speed measured below. No chain run has
-yet ended within it, so it is not a measured bound.
+that fails or passes its time limit, are listed by name with the first error
+line, and ``make coverage`` then exits with 1 after the report. A run of a test
+named in ``dv/known_issues.list`` is listed as a known issue and does not fail
+the target, as in ``make test``. The limit is ``RUN_TIMEOUT`` (900 s of wall
+time) for the unit, formal and system testbenches and ``TOP_RUN_TIMEOUT``
+(7,200 s) for the chain and network testbenches. The report ends with the wall
+time and the CPU seconds of the whole flow, builds included.
 
 What is counted
 ---------------
@@ -80,6 +94,58 @@ Continuous assignments have no line points in Verilator, and only their ``?:``
 arms are counted. A generate branch that no testbench elaborates has no points
 at all, so it can not lower the figures. The report therefore lists every file
 of ``rtl/wc_gptp.f`` that no testbench compiles.
+
+Cover points
+------------
+
+The cover points are covergroups in ``wc_cover_points``, which the coverage
+builds bind into every ``wc_gptp``. They see only what a verifier may see: the
+top's ports, frames decoded from the GMII and XGMII pins, and registers as
+they are read back over AXI4-Lite. Every instance adds to the same bins, and
+the report takes the bins from the source, so a bin that no run reached is
+still listed with zero hits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Sampled when
+   * - ``onestep_lane_cg``
+     - lane 0, lane 4
+     - A Sync with twoStepFlag clear leaves an XGMII transmit port, by the
+       lane of its Start character.
+   * - ``fallback_cg``
+     - core reset, behind a frame, idle line
+     - A Sync leaves with twoStepFlag set on a port whose ``ONE_STEP_ENABLE``
+       bit was written. The cause is what the ports showed between the Sync's
+       last stream beat and its SFD: a core reset, or else a MAC line that was
+       busy with another frame when that beat was taken, or else neither.
+   * - ``role_cg``
+     - the twelve changes between disabled, master, slave and passive
+     - A read of ``ROLE_D`` returns a role for a port and domain that differs
+       from the previous read.
+   * - ``discard_cg``
+     - the 29 discard reasons of ``wc_cnt_reason_e`` (codes 1 to 28 and 30)
+     - A read of ``LAST_DISCARD`` returns a reason other than none.
+   * - ``reset_cg``
+     - core, GMII receive, GMII transmit, XGMII receive, XGMII transmit
+     - A reset is asserted while a frame is under way on what it resets: a
+       stream frame half taken for the core, a frame on the pins of that port
+       and direction for a port reset.
+   * - ``rollover_cg``
+     - rollover
+     - A Sync received on one port leaves another with the same domain and
+       sequenceId, and the two SFDs fall in different seconds of LocalClock.
+       LocalClock is followed from the value of the last ``LCLK_LOAD`` and the
+       increment register, at the core period measured over 256 cycles after
+       the load.
+
+Role changes and discard reasons are seen only when a test reads the
+register, so these bins measure what the tests check as well as what the
+design did. The rollover bin places LocalClock within a few core cycles of
+the design's own count, so a residence that ends within about 10 ns of the
+second can be put in the wrong second.
 
 Exclusions
 ----------
@@ -106,109 +172,153 @@ run, so they follow the RTL as it changes. The functions are named in the list
 with their reason, and the report fails when a listed function is gone. The
 report prints the number of points each exclusion removed.
 
+Speed of the chain testbench
+----------------------------
+
+A chain run simulates two instances, the grandmaster and 18 link partners with
+their own clock phases, and 38 cable directions. The simulator's profile
+(``--profile``) counts signal activity, not CPU time, and its binary has no
+symbols for ``perf``, so we read the line models for work done per byte or per
+idle cycle, profiled them with ``perf`` under Verilator in ``bfm_selftest``,
+and changed them as follows, after the AXI4-Lite master had been changed to
+drive its outputs from one process:
+
+- ``wc_phy_tx`` queued a symbol structure for every byte of every frame, 1,530
+  of them for each background frame, and popped one per byte time. It now
+  holds the frame on the line as one byte array and reads each symbol by its
+  position.
+- The XGMII monitors skip an idle word with one test instead of eight lane
+  checks.
+- A cable triggers its delay line's event only when the line waits on an
+  empty queue.
+- A link partner checks the FCS only of frames that can be gPTP, so the
+  background frames of the design's MACs are no longer run through the
+  bit-serial CRC at every partner.
+- The harness checks that nothing is accepted during a core reset from a
+  process that sleeps outside the reset, instead of at every core edge.
+- The MAC model writes its completion outputs only when they change.
+
+Two costs were kept on purpose. The clock models compute each edge from its
+index with real arithmetic, and the time precision is 1 fs, because both keep
+a ppm offset exact and free of accumulated rounding. A coarser step would move
+edges and timestamps that the tests measure. The MAC model's random
+``tready`` still draws once per core cycle, because a process that slept
+through idle cycles would shift the random stream of every later test phase.
+
+None of these changes a time, a value or a random draw that a test sees. The
+``e2e`` run (seed 1) draws the same offsets (24.21 and -31.12 ppm), reaches
+asCapable at 403.8 us and calibrates the model at 503.8 us as before, and ends
+with the time errors of the last full run (3.08 ns at A, 2.02 ns for B's hop
+alone). ``latency`` ends with the figures of the last full run (relay
+latencies of 0.80, 0.74, 0.34 and 0.27 us, time errors of 3.27 ns at A and
+2.79 ns for B's hop). ``bfm_selftest`` passes its 128 checks in both tools,
+with the same output as before under Verilator, and ``net_lock2_short`` passes
+(1,195 CPU s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Before
+     - After
+   * - ``e2e`` in the simulator, 0 to 400 us (bring-up and asCapable), the
+       two trees run side by side
+     - 237.5 CPU s, 1.68 us per CPU second
+     - 237.4 CPU s, 1.68 us per CPU second
+   * - ``e2e`` in the simulator, whole run (1,530.1 us)
+     - not measured
+     - 625 CPU s, 2.45 us per CPU second
+   * - ``bfm_selftest`` under Verilator, coverage build (326 us), three
+       runs of each side by side
+     - 2.24 to 2.64 CPU s, about 135 us per CPU second
+     - 1.74 to 2.38 CPU s, about 156 us per CPU second
+   * - ``e2e`` under Verilator, coverage build
+     - 0.31 us per CPU second, before the AXI4-Lite change
+     - not measured
+
+The figures are CPU seconds of the simulation process on a machine whose load
+average stayed between 35 and 55 on 8 cores. The load moves them a lot: two
+runs of the same ``e2e`` tree reached the same point at 261 and 328 CPU
+seconds when run at different times. That is why the before and after runs
+above were made side by side.
+
+In the simulator the changes make no measurable difference to the chain, so
+the line models are not what limits it. The two instances of the design at
+450 MHz and the simulator's handling of the many clock phases take the time,
+and the testbench cannot remove either. Under Verilator the line models alone
+(``bfm_selftest``, which runs them around a stub of the design) run about 15%
+faster, and their profile is now led by Verilator's own scheduling: resuming
+processes that wait on triggers and computing the triggers of each time step
+take about 40% of the model's time. Every instance, partner and cable has its
+own clock phase, so almost every clock edge is a time step of its own, and
+these costs grow with the number of phases, which the tests need.
+
+We could not rebuild the chain under Verilator in the time we had, so its speed
+after the AXI4-Lite change and after these changes is not measured, and the
+claim that the chain's speed under Verilator is a testbench fault is neither
+shown nor ruled out. On the loaded machine, Verilator alone took 8 minutes of
+CPU and 23 minutes of wall time on the chain, before the C++ compilation.
+
+Continuous integration
+----------------------
+
+All of CI must stay under 10,000 CPU seconds, and ``make test`` alone took
+about 16,000 on the final tree, most of it in the chain and network runs. A
+chain run under Verilator is slower still, so the chain and network lists
+cannot join a coverage run in CI. The form we propose for CI is
+``make coverage-ci``: the unit lists, the formal-simulation list and the
+system list, 26 builds and 343 runs, with the same 90% thresholds and the same
+cover points. The chain and network runs stay in ``make test`` under the
+simulator, and the full ``make coverage`` runs outside CI.
+
+The system testbench compiles every file of ``rtl/wc_gptp.f``, so the CI form
+counts the whole design. It can not hit the cover points that need the chain
+(the one-step lanes and fallbacks, the rollover in residence and the resets in
+mid-frame of the chain's reset tests), so it fails its target on them, as
+``make coverage`` does while one-step relay is not built.
+
+Only its system part has been measured. With the cover points bound in, the
+system list (one build, 27 runs, all passing under Verilator) took about 2,200
+CPU seconds, of which the build took about 1,420, on one job of the loaded
+machine. It reaches 75.4% of lines and 61.9% of branches and hits 14 of the 52
+cover point bins, so it fails its target. The unit and formal lists were not
+run together in the CI form, so the CPU seconds and the figure of the whole
+form are not measured. The last full run on an older design needed about 727 s
+of wall time on 8 cores for 23 builds, which suggests that the 26 builds of the
+CI form alone take several thousand CPU seconds.
+
 Results
 -------
 
-The coverage target is 90% of lines and 90% of branches over the files of
-``rtl/wc_gptp.f``.
+The whole set of lists has not been run on the current design, so the target
+is not shown to be met, and on what was run it is missed. Before the cover
+points were added, the best figure was 80.0% of lines and 70.3% of branches,
+from the system list with the time I/O and domain clock unit lists.
 
-Last full run
-~~~~~~~~~~~~~
-
-The last complete ``make coverage`` ran on 23 builds and 225 runs, of which
-194 passed. It was made before the servo, domain clock and time I/O units and
-the one-step transmit slot were added, so it counts 4,652 lines and 2,017
-branches, where the design now has 6,795 and 3,098. Its figures, summed per
-unit, are kept here for comparison.
+The latest figures come from ``run_coverage.sh`` with its options and the
+cover points bound in, on the system list (27 of 27 runs pass under Verilator)
+and on the 47 runs of the sync unit list, which all pass. The sync list's
+build was made by the same flow, and its runs were started one by one with the
+same arguments when the flow was stopped to save time. Their data were merged
+with ``verilator_coverage`` and reported by ``report.py``:
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit (files)
+   * - Lists
      - Lines
      - Branches
-   * - ``rtl/common``
-     - 105/105 (100.0%)
-     - 42/42 (100.0%)
-   * - ``wc_alu*``
-     - 227/228 (99.6%)
-     - 96/97 (99.0%)
-   * - ``wc_bmca``
-     - 54/54 (100.0%)
-     - 23/23 (100.0%)
-   * - ``wc_csr*``
-     - 473/486 (97.3%)
-     - 274/286 (95.8%)
-   * - ``wc_lclk``
-     - 35/35 (100.0%)
-     - 12/12 (100.0%)
-   * - ``wc_msg*``
-     - 1074/1127 (95.3%)
-     - 416/461 (90.2%)
-   * - ``wc_pdelay*``
-     - 1003/1014 (98.9%)
-     - 292/305 (95.7%)
-   * - ``wc_rx_dispatch*``
-     - 436/444 (98.2%)
-     - 209/218 (95.9%)
-   * - ``wc_sync``, ``wc_sync_*``
-     - 801/802 (99.9%)
-     - 406/414 (98.1%)
-   * - ``wc_port_rx*``
-     - 204/208 (98.1%)
-     - 82/91 (90.1%)
-   * - ``wc_port_tx*``
-     - 126/131 (96.2%)
-     - 61/66 (92.4%)
-   * - ``wc_gptp``
-     - 18/18 (100.0%)
-     - 2/2 (100.0%)
-   * - Total
-     - 4556/4652 (97.9%)
-     - 1915/2017 (94.9%)
-
-The run took 3,429 s on 8 cores, of which the builds took 727 s. Nearly
-all of the rest was the 20 runs of ``tb_wc_chain``, which ran eight at a time
-until the 900 s limit stopped them.
-
-Current design
-~~~~~~~~~~~~~~
-
-The whole set has not been run on the current design, and the target is not
-shown to be met. The machine was shared with several other build and
-simulation jobs (load average 30 to 50 on 8 cores). A build of the system
-testbench took 22 minutes of wall time and one of the chain about 80, so the
-lists below are what finished. They were run by ``run_coverage.sh`` with its options, one list set
-per call, and the data of the calls were merged with ``verilator_coverage``
-and reported by ``report.py``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - List
-     - Runs
-     - Passed under Verilator
+     - Cover point bins
    * - ``dv/system/tests.list``
-     - 27
-     - 27
-   * - ``dv/unit/tio/tests.list``, ``dv/unit/vclk/tests.list``
-     - 38
-     - 38
-   * - ``dv/top/tests.list``
-     - 20
-     - ``bfm_selftest`` only. No chain test was run to its end (below).
-   * - ``dv/net/tests.list``
-     - 2
-     - Not run. ``net_bmca_model`` holds no RTL, and ``net_lock2`` simulates
-       four instances, so it is slower than the chain.
-   * - Other unit lists and ``dv/formal/tests.list``
-     - 275
-     - Not run on this design. A run of them was started and stopped after
-       six of its 26 builds, to keep within the memory of the shared machine.
+     - 5248/6960 (75.4%)
+     - 1979/3198 (61.9%)
+     - 14 of 52
+   * - ``dv/system/tests.list``, ``dv/unit/sync/tests.list``
+     - 5703/6960 (81.9%)
+     - 2299/3198 (71.9%)
+     - 14 of 52
 
-The passing runs of these lists give 5,567 of 6,959 lines (80.0%) and 2,248
-of 3,198 branches (70.3%), so the target is missed on this measurement. The
-system runs compile every file of ``rtl/wc_gptp.f``. Summed per unit:
+Summed per unit over both lists:
 
 .. list-table::
    :header-rows: 1
@@ -217,11 +327,11 @@ system runs compile every file of ``rtl/wc_gptp.f``. Summed per unit:
      - Lines
      - Branches
    * - ``rtl/common``
-     - 56/57 (98.2%)
-     - 27/28 (96.4%)
+     - 49/50 (98.0%)
+     - 25/26 (96.2%)
    * - ``wc_alu*``
-     - 227/228 (99.6%)
-     - 96/97 (99.0%)
+     - 225/228 (98.7%)
+     - 93/97 (95.9%)
    * - ``wc_bmca*``
      - 561/796 (70.5%)
      - 206/329 (62.6%)
@@ -243,15 +353,15 @@ system runs compile every file of ``rtl/wc_gptp.f``. Summed per unit:
    * - ``wc_servo*``
      - 218/515 (42.3%)
      - 67/254 (26.4%)
-   * - ``wc_sync``, ``wc_sync_*``
-     - 527/998 (52.8%)
-     - 173/512 (33.8%)
+   * - ``wc_sync*``
+     - 990/1006 (98.4%)
+     - 493/514 (95.9%)
    * - ``wc_tio*``
-     - 580/581 (99.8%)
-     - 384/393 (97.7%)
+     - 283/581 (48.7%)
+     - 129/393 (32.8%)
    * - ``wc_vclk``
-     - 106/108 (98.1%)
-     - 41/44 (93.2%)
+     - 85/108 (78.7%)
+     - 32/44 (72.7%)
    * - ``wc_port_rx*``
      - 196/208 (94.2%)
      - 74/91 (81.3%)
@@ -261,101 +371,16 @@ system runs compile every file of ``rtl/wc_gptp.f``. Summed per unit:
    * - ``wc_gptp``
      - 24/24 (100.0%)
      - 2/2 (100.0%)
-   * - Total
-     - 5567/6959 (80.0%)
-     - 2248/3198 (70.3%)
 
-Every unit below 90% in either figure has a unit list of its own that was not
-run on this design (``wc_bmca``, ``wc_msg``, ``wc_pdelay``, ``wc_rx_dispatch``,
-``wc_servo``, ``wc_sync``, ``wc_port_rx`` and ``wc_port_tx``). The last full
-run measured those that existed then at 90 to 100%, through those lists. We have not reviewed their missing
-points region by region, because that needs a run over every list first, and
-no exclusion was added. The time I/O and domain clock units, whose lists were
-run, reach 99.8% and 98.1% of lines and 97.7% and 93.2% of branches.
-
-``sys_regs_randinit``, ``sys_axil_randinit`` and ``e2e_randinit`` stopped
-earlier at the Gray-step assertions of ``wc_afifo_fill``, in the first clock
-edge after a reset from a random state. That was a fault of the design's
-checkers, which were enabled by a side reset that kept its random level until
-its first clock edge. They are now disabled while either reset input is low.
-With that fix ``sys_regs_randinit`` (seeds 3 and 4) and
-``sys_axil_randinit`` (seed 4) pass under Verilator. ``e2e_randinit`` has not
-been rerun under Verilator, because no chain run ends in the time we had.
-
-``tio_time_bus`` failed under Verilator only, on a race in its testbench. The
-time bus is combinational, and the test changes its inputs at the falling
-edge, where the checker also sampled it. The simulator settled the bus before
-the checker ran and Verilator did not. The checker now samples at the rising
-edge, where the inputs have been steady for half a cycle, and the test passes
-in both tools. ``tio_corners`` (seed 1) failed under Verilator only because
-Verilator draws a different ``$urandom`` stream, and with it a LocalClock load
-at which a trigger with a period over one second output its next edge at
-once. The simulator fails the same way with that load. This was a fault of the
-time I/O unit and it is fixed.
-
-Top-level testbench under Verilator
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Three testbench faults stopped ``bfm_selftest`` and the chain runs earlier,
-and all three are fixed:
-
-- Verilator 5.052 takes the right-hand side of an intra-assignment delay
-  (``q <= #d x``) when the delay ends, not when it starts, as a small test
-  showed. The cable model used it for data and clock, so at the far end the
-  data had no delay while the clock had, and no frame crossed a cable intact.
-  The cable model now queues every change with its value and plays it out at
-  its due time.
-- Every testbench clock starts low from its declaration with no event at
-  time 0, so the first edge comes after the reset pulse of the harness.
-- The nodes waited on the size of a queue in another module. They now wait on
-  an event of the line models.
-
-``bfm_selftest`` passes under Verilator. The chain runs work but are slow.
-``e2e`` (seed 1) on the earlier build (C++ ``-O1 -fno-inline``) reached
-asCapable on every port at 443.8 us with no error, after 1,414 s of CPU,
-about 0.31 us of simulated time per CPU second. ``e2e`` needs about 1.5 ms.
-
-We then built the chain at ``-O2`` and sampled a run with ``perf`` for 90 s of
-CPU during bring-up. The ``-O2`` build was no faster: after 603 s of CPU it
-had not yet reached the 180 us at which the test enables the ports. The
-profile shows where the time goes:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Share of CPU
-     - Where
-   * - 40%
-     - Committing the nonblocking assignments of the AXI4-Lite master's tasks.
-       Verilator copies such an assignment to every call site of the task,
-       and the chain tests hold about 600 calls per instance, so the clock
-       edges of the harness checked about 9,800 pending-assignment flags.
-   * - 9%
-     - Sampling values for the design's concurrent assertions, once per time
-       step.
-   * - 9%
-     - Computing the triggers of the time step and the active region.
-   * - 6%
-     - Resuming the processes of the clocks, cables and line models. Each
-       instance, partner and cable has its own clock phase, so almost every
-       edge is a time step of its own.
-   * - about 30%
-     - The logic of the two instances.
-
-``--x-assign unique`` costs nothing at run time here, because the evaluated
-code holds no random assignments, and the coverage counters are single
-increments inside the blocks above. Threads were not tried on the shared
-machine.
-
-The AXI4-Lite master now drives its outputs from one process, and its tasks
-set the values to drive with blocking assignments, so there is one
-nonblocking assignment per output. The outputs change in the same time step
-as before. ``e2e`` and ``bfm_selftest`` pass with it in the simulator, and
-``bfm_selftest``, built with the top-level options, passes under Verilator. The effect on the chain's speed has not been measured,
-because a rebuild of the chain takes longer than the time we had. Even with
-that share gone, a chain run needs more than 15 minutes of CPU, so
-``TOP_RUN_TIMEOUT`` is 7,200 s. The remaining costs per time step are fixed by
-the many clock phases and the two designs, which the tests need.
+Every unit below 90% has a unit list of its own that was not run in this
+measurement (time I/O and domain clock reached 99.8% and 98.1% of lines on
+their lists in an earlier run). The bins hit were eight of the twelve role
+changes, the FCS and message-type discard reasons, and a reset in mid-frame on
+all four port interfaces. The one-step lanes and fallbacks need one-step
+relay, which is not built. The rollover and the core reset in mid-frame are
+exercised only by the chain tests, and most discard reasons are never read
+back from ``LAST_DISCARD`` by any system test. The chain, network, formal and
+other unit lists were not run under Verilator on this design.
 
 Running
 -------

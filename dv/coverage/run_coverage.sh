@@ -160,6 +160,8 @@ while read -r status name rest; do
     failed=1
   fi
 done < <(grep -v '^PASS' "$out/results.txt")
-cpu=$(times | awk 'NR == 2 { split($1, u, "m"); split($2, s, "m"); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }')
+# times runs in this shell, since a subshell would see none of the builds and runs
+times >"$out/times.txt"
+cpu=$(awk 'NR == 2 { split($1, u, "m"); split($2, s, "m"); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' "$out/times.txt")
 echo "coverage took $((SECONDS - start)) s and $cpu CPU seconds, of which builds $build_time s, with $jobs jobs"
 exit "$failed"
