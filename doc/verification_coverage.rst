@@ -246,7 +246,7 @@ In the simulator the changes make no measurable difference to the chain, so
 the line models are not what limits it. The two instances of the design at
 450 MHz and the simulator's handling of the many clock phases take the time,
 and the testbench cannot remove either. Under Verilator the line models alone
-(``bfm_selftest``, which runs them around a stub of the design) run about 15%
+(``bfm_selftest``, which runs them around a stub of the design) run about 13%
 faster, and their profile is now led by Verilator's own scheduling: resuming
 processes that wait on triggers and computing the triggers of each time step
 take about 40% of the model's time. Every instance, partner and cable has its
