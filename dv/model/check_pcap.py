@@ -66,13 +66,15 @@ def main():
     packets = []
     for index in order:
         time_ps, _, _, data = frames[index]
-        packet = Ether(data[:-4])
+        packet = Ether(data)
         packet.time = time_ps / 1e12
         packets.append(packet)
     pcap = dump.rsplit(".", 1)[0] + ".pcap"
     wrpcap(pcap, packets)
 
-    run = subprocess.run(["tshark", "-r", pcap, "-T", "json"], capture_output=True, text=True)
+    # Frames keep their FCS, so tshark checks it as well
+    run = subprocess.run(["tshark", "-r", pcap, "-o", "eth.fcs:Always", "-o", "eth.check_fcs:TRUE",
+                          "-T", "json"], capture_output=True, text=True)
     if run.returncode != 0:
         raise SystemExit(f"tshark failed: {run.stderr.strip()}")
     decoded = json.loads(run.stdout)
@@ -87,6 +89,8 @@ def main():
         problems = []
         if "ptp" not in packet["_source"]["layers"]:
             problems.append("not decoded as PTP")
+        if fields.get("eth.fcs.status") != "1":
+            problems.append("FCS not good")
         if "_ws.malformed" in fields:
             problems.append("malformed")
         if any(level >= EXPERT_ERROR for level in fields.get("severities", [])):

@@ -214,6 +214,16 @@ package wc_model_pkg;
     int dump_fd = 0;
     int dump_count = 0;
     int error_prints = 0;
+    string first_error = "";
+
+    // Syncs at the transmit pins per port: one-step, and two-step on a one-step port
+    int one_step_sent[MAX_INST][NUM_PORTS];
+    int two_step_sent[MAX_INST][NUM_PORTS];
+    int last_sync_seq[MAX_INST][NUM_PORTS];
+
+    // Timestamp samples of a port direction are left out while its latency register changes
+    real sample_hold_from[MAX_INST][NUM_PORTS];
+    real sample_hold_until[MAX_INST][NUM_PORTS];
 
     function new();
       foreach (core_period[i]) begin
@@ -240,6 +250,11 @@ package wc_model_pkg;
           req_sent[i][p] = 0;
           latency[i][p][DIR_RX] = 0;
           latency[i][p][DIR_TX] = 0;
+          one_step_sent[i][p] = 0;
+          two_step_sent[i][p] = 0;
+          last_sync_seq[i][p] = -1;
+          sample_hold_from[i][p] = 1.0e30;
+          sample_hold_until[i][p] = -1.0;
           for (int d = 0; d < 2; d++) window[i][p][d] = new();
         end
       end
@@ -250,6 +265,7 @@ package wc_model_pkg;
 
     function void fail(string text);
       errors++;
+      if (first_error == "") first_error = text;
       if (error_prints < 40) $error("[scoreboard] %s", text);
       error_prints++;
     endfunction
@@ -296,6 +312,7 @@ package wc_model_pkg;
     function void timestamp_sample(int inst, int port, int dir, real t_pin, int lane,
                                    longint reported);
       longint rest = reported - lclk_base[inst] - lane_term(port, lane) - latency[inst][port][dir];
+      if (t_pin >= sample_hold_from[inst][port] && t_pin <= sample_hold_until[inst][port]) return;
       if (rest % increment[inst] != 0) begin
         fail($sformatf(
              "inst %0d port %0d %s timestamp %0d is not LocalClock plus the lane %0d term (off grid by %0d)",
@@ -627,6 +644,11 @@ package wc_model_pkg;
       r.lane = f.lane;
       r.launch = launch;
       r.upstream = s;
+      last_sync_seq[inst][port] = m.seq;
+      if (one_step_ports[inst][port]) begin
+        if (m.two_step()) two_step_sent[inst][port]++;
+        else one_step_sent[inst][port]++;
+      end
       relays[inst][port].push_back(r);
       if (relays[inst][port].size() > 8) void'(relays[inst][port].pop_front());
       begin
@@ -693,6 +715,9 @@ package wc_model_pkg;
       dump(inst, port, f.t_pin, f.data, m, extra);
     endfunction
 
+    // The egress timestamp the model predicts holds the egress latency, so the latency is scaled
+    // by the rate ratio with the rest of the residence. The design adds it unscaled to a one-step
+    // correction, which the transmit specification allows for (20 ps for 100 ns at 200 ppm).
     function string check_correction(int inst, int port, ptp_msg m, relay_record r, sync_record s);
       longint in_lo, in_hi, out_lo, out_hi;
       real best_error = 1.0e30, best_low, best_high, rate_error_best = 1.0e30;
@@ -746,12 +771,12 @@ package wc_model_pkg;
       if (best_error > worst_correction_error) worst_correction_error = best_error;
       if (best_error > real'(NS))
         fail($sformatf(
-             "inst %0d port %0d Follow_Up seq %0d correction %0.3f ns, model %0.3f to %0.3f ns (upstream seq %0d port %0d, F %0.3f ns)",
-             inst, port, m.seq, real'(m.correction) / NS, best_low / NS, best_high / NS, s.seq, s.port,
+             "inst %0d port %0d %s seq %0d correction %0.3f ns, model %0.3f to %0.3f ns (upstream seq %0d port %0d, F %0.3f ns)",
+             inst, port, m.name(), m.seq, real'(m.correction) / NS, best_low / NS, best_high / NS, s.seq, s.port,
              real'(s.fup_correction) / NS));
       if (rate_error_best > 0.0)
-        fail($sformatf("inst %0d port %0d Follow_Up seq %0d cumulativeScaledRateOffset %0d, model %0d (%0.0f beyond its range)",
-                       inst, port, m.seq, m.rate_offset, best_r, rate_error_best));
+        fail($sformatf("inst %0d port %0d %s seq %0d cumulativeScaledRateOffset %0d, model %0d (%0.0f beyond its range)",
+                       inst, port, m.name(), m.seq, m.rate_offset, best_r, rate_error_best));
       if (s.fup_correction < 0) negative_corrections++;
       if ((out_hi / (NS_PER_SEC * SCALE)) != (in_lo / (NS_PER_SEC * SCALE))) rollover_residences++;
       relay_checked++;

@@ -11,7 +11,20 @@ module tb_wc_chain;
   string test = "e2e";
   int failures = 0;
   int checks = 0;
+
+  // Verdict of the one-step case under way
+  string case_name = "";
+  string case_reason = "";
+  int case_failures_at = 0;
+  int case_errors_at = 0;
+  int case_relays_at = 0;
+  int cases_failed = 0;
+  int case_serial = 0;
+  event case_gave_up;
+  bit in_case = 0;
   string dump_path;
+  string dump_dir;
+  string dump_root = "build/top";
   bit skip_lclk_load = 0;
 
   // The long form of a test runs more Syncs with the same checks
@@ -135,6 +148,7 @@ module tb_wc_chain;
     checks++;
     if (!ok) begin
       failures++;
+      if (in_case && case_reason == "") case_reason = text;
       $error("%s", text);
     end
   endtask
@@ -620,38 +634,129 @@ module tb_wc_chain;
     finish(0);
   endtask
 
-  // One-step relay on every master port of A and B from a one-step grandmaster, idle lines.
-  // XGMII frames start in lane 0 and in lane 4 in turn (DR-4).
-  task automatic test_onestep();
-    int count = scaled(4, 10);
-    sb.check_hop_budget = 1;
-    bring_up(40.0, -35.0, 0);
-    for (int p = 0; p < NP; p++) begin
-      a.set_mac(p, 60 + $urandom % 41, p % 2 == 0, 0);
-      b.set_mac(p, 60 + $urandom % 41, p % 2 == 1, 0);
-    end
-    start_syncs();
-    for (int k = 0; k < count; k++) begin
-      int lane = k % 2 == 0 ? 0 : 4;
-      for (int p = 8; p < NP; p++) begin
-        a.set_mac(p, 100, 0, lane);
-        b.set_mac(p, 100, 0, lane);
-      end
-      `GM.send_sync(0, (k % 3 == 1) ? 2000 + ($urandom % 50000) : 0);
-      #150us;
-    end
-    // A slot that cannot be loaded in time sends its Sync two-step, which the transmit
-    // specification allows for the later of nine ports, so only a share is required one-step
-    check(sb.one_step_checked >= count * 2, $sformatf("%0d one-step Syncs checked", sb.one_step_checked));
-    check(sb.one_step_lanes[0] > 0 && sb.one_step_lanes[1] > 0,
-          $sformatf("one-step Syncs in lane 0 %0d, in lane 4 %0d", sb.one_step_lanes[0], sb.one_step_lanes[1]));
-    finish(count * 18);
+  // One-step cases. One bring-up serves them all: every case ends with its own verdict line
+  // (CASE PASS name, or CASE FAIL name and the first failure), and a case that hangs or waits
+  // in vain is cut off and failed, so the cases after it still run.
+  real rx_sync_end[2][NP];
+  real sync_tlast[2][NP];
+
+  // End of the last gPTP frame at the receive pins, and the last Sync beat taken by each MAC
+  for (genvar p = 0; p < NP; p++) begin : watch
+    always @(a.port[p].rx_mon.got_frame) if (last_is_sync(a.port[p].rx_mon.frames)) rx_sync_end[0][p] = $realtime;
+    always @(b.port[p].rx_mon.got_frame) if (last_is_sync(b.port[p].rx_mon.frames)) rx_sync_end[1][p] = $realtime;
+    always @(posedge a.core_clk)
+      if (a.m_axis_tvalid[p] && a.m_axis_tready[p] && a.m_axis_tlast[p]
+          && a.m_axis_tuser[p][7:5] == 3'(wc_pkg::TXK_SYNC))
+        sync_tlast[0][p] = $realtime;
+  end
+
+  function automatic bit last_is_sync(ref wire_frame frames[$]);
+    ptp_msg m;
+    if (frames.size() == 0) return 0;
+    m = parse_frame(frames[$].data);
+    return m != null && m.msg_type == T_SYNC;
+  endfunction
+
+  task automatic open_dump(string name);
+    dump_path = $sformatf("%s/frames_%0d_%s.txt", dump_dir, case_serial, name);
+    sb.dump_fd = $fopen(dump_path, "w");
+    if (sb.dump_fd == 0) $fatal(1, "cannot open %s", dump_path);
+    dump_count_at_open = sb.dump_count;
   endtask
 
-  // A condition a test waits for did not come: the test ends at once instead of at the watchdog
+  task automatic case_begin(string name);
+    case_name = name;
+    case_reason = "";
+    sb.first_error = "";
+    case_failures_at = failures;
+    case_errors_at = sb.errors;
+    case_relays_at = sb.relay_checked;
+    in_case = 1;
+    $display("[tb] case %s at %0.1f us", name, $realtime / 1000.0);
+    $fflush();
+  endtask
+
+  // Late relay checks of the case, its frames through tshark, then the verdict
+  task automatic case_end(int min_relays);
+    int status;
+    string reason;
+    #70us;
+    sb.drain($realtime);
+    check(sb.relay_checked - case_relays_at >= min_relays,
+          $sformatf("only %0d relayed corrections checked, %0d needed", sb.relay_checked - case_relays_at, min_relays));
+    check(a.mac_errors() + b.mac_errors() == 0, "MAC BFM protocol errors");
+    close_dump();
+    case_verdict();
+    case_serial++;
+    open_dump("between");
+  endtask
+
+  task automatic case_verdict();
+    int count = failures - case_failures_at + sb.errors - case_errors_at;
+    string reason = case_reason != "" ? case_reason : sb.first_error;
+    in_case = 0;
+    if (count == 0) $display("CASE PASS %s", case_name);
+    else begin
+      cases_failed++;
+      $display("CASE FAIL %s %0d failures, first: %s", case_name, count, reason);
+    end
+    $fflush();
+  endtask
+
+  // A case gets a budget of simulated time; one that overruns it or gives up is failed and cut off
+  task automatic run_case(string name, real budget_ns);
+    bit cut = 0;
+    case_begin(name);
+    // The inner fork keeps disable fork away from processes that earlier cases left running
+    fork
+      begin
+        fork
+          begin
+            run_case_body(name);
+          end
+          begin
+            #(budget_ns);
+            check(0, $sformatf("no end within %0.0f us", budget_ns / 1000.0));
+            cut = 1;
+          end
+          begin
+            @(case_gave_up);
+            cut = 1;
+          end
+        join_any
+        disable fork;
+      end
+    join
+    if (cut) begin
+      sb.relay_check_from = 1.0e30;
+      #70us;
+      sb.drain($realtime);
+      close_dump();
+      case_verdict();
+      case_serial++;
+      open_dump("between");
+      sb.relay_check_from = $realtime;
+    end
+  endtask
+
+  // Frames of the dump since it was opened go through tshark
+  int dump_count_at_open = 0;
+
+  task automatic close_dump();
+    int status;
+    $fclose(sb.dump_fd);
+    sb.dump_fd = 0;
+    if (sb.dump_count == dump_count_at_open) return;
+    status = $system($sformatf("python3 dv/model/check_pcap.py %s", dump_path));
+    check(status == 0, $sformatf("pcap check of %s failed", dump_path));
+  endtask
+
+  // A condition a case waits for did not come: the case ends at once with its reason
   task automatic give_up(string text);
     check(0, text);
-    finish(0);
+    if (case_reason == "") case_reason = text;
+    ->case_gave_up;
+    #1us;
   endtask
 
   task automatic wait_tx_sync(int p);
@@ -660,7 +765,7 @@ module tb_wc_chain;
     if (!a.tx_in_sync(p, 40)) give_up($sformatf("no Sync left A's port %0d within 20 us", p));
   endtask
 
-  // A's port 2 holds a one-step Sync in its MAC behind a maximum-size frame
+  // A's port p holds a one-step Sync in its MAC behind a maximum-size frame
   task automatic sync_into_busy_mac(int p);
     real limit = $realtime + 50000.0;
     while (a.mac_backlog(p) < 1200 && $realtime < limit) @(posedge a.core_clk);
@@ -669,48 +774,285 @@ module tb_wc_chain;
     #2us;
   endtask
 
-  // DR-7: A's core reset while a one-step Sync waits in its MAC. The shim sends it with
-  // twoStepFlag set, since the core that would send the Follow_Up is gone.
-  task automatic test_onestep_core_reset();
-    real start;
-    bring_up(30.0, -30.0, 0);
-    a.set_port_background(2, 1);
-    start_syncs();
-    run_syncs(1, 200us);
-    sync_into_busy_mac(2);
-    start = $realtime;
-    for (int p = 0; p < NP; p++) sb.exclude(0, p, start - 5000.0, 1.0e30);
-    sb.exclude(1, CHAIN_PORT, start - 5000.0, 1.0e30);
-    a.hold_core_reset(1);
-    #20us;
-    @(negedge a.core_clk);
-    a.hold_core_reset(0);
-    check(a.reset_violations == 0, "A accepted a transfer during its core reset");
-    check(a.tx_sync_flags(2, start) == 1, "the one-step Sync waiting in the MAC during the core reset did not leave with twoStepFlag set");
-    sb.reset_instance(0);
-    a.configure((1000 * NS_PER_SEC + 500_000_000) * SCALE, -12, -12);
-    a.set_roles(0, 10'h3FE, 10'h001);
-    a.set_one_step(one_step_a);
-    a.enable(10'h3FF, 4'h1, 4'h1);
-    wait_as_capable(1.5ms);
-    wait_calibrated(600us);
-    for (int p = 0; p < NP; p++) sb.exclude(0, p, start - 5000.0, $realtime);
-    sb.exclude(1, CHAIN_PORT, start - 5000.0, $realtime);
-    sb.relay_check_from = $realtime;
-    run_syncs(scaled(2, 3), 200us);
-    finish(scaled(2, 3) * 18);
+  // The grandmaster's Sync has fully arrived at A's port 0; the slot loads start shortly after
+  task automatic gm_sync_received(output real end_time);
+    real prior = rx_sync_end[0][GM_PORT];
+    real limit = $realtime + 20000.0;
+    fork
+      `GM.send_sync();
+    join_none
+    while (rx_sync_end[0][GM_PORT] == prior && $realtime < limit) @(posedge a.core_clk);
+    if (rx_sync_end[0][GM_PORT] == prior) give_up("no Sync reached A's port 0 within 20 us");
+    end_time = rx_sync_end[0][GM_PORT];
   endtask
 
-  // A grandmaster change while a one-step Sync sits in A's transmit path: the slave port moves
-  // to port 1 and back. The Sync still leaves one-step with the correction it was prepared with.
-  task automatic test_onestep_gm_change();
-    real start;
-    int checked;
-    bring_up(-25.0, 45.0, 0);
+  // Partner p of A sends a one-step Sync of its own domain
+  task automatic partner_sync(int p);
+    case (p)
+      0: net[0].port[0].partner.node.send_sync();
+      1: net[0].port[1].partner.node.send_sync();
+      2: net[0].port[2].partner.node.send_sync();
+      3: net[0].port[3].partner.node.send_sync();
+      default: $fatal(1, "no domain grandmaster on port %0d", p);
+    endcase
+  endtask
+
+  // Every port of the list sent its first Sync after a given time one-step
+  task automatic expect_one_step(int inst, bit [NP-1:0] ports, real after, string what);
+    for (int p = 0; p < NP; p++) begin
+      int flags;
+      if (!ports[p]) continue;
+      flags = inst == 0 ? a.tx_sync_flags(p, after) : b.tx_sync_flags(p, after);
+      check(flags == 0, $sformatf("%s: port %0d of instance %0d sent %s", what, p, inst,
+                                  flags < 0 ? "no Sync" : "its Sync two-step"));
+    end
+  endtask
+
+  function automatic int one_step_total(int inst);
+    int total = 0;
+    for (int p = 0; p < NP; p++) total += sb.one_step_sent[inst][p];
+    return total;
+  endfunction
+
+  function automatic int two_step_total(int inst);
+    int total = 0;
+    for (int p = 0; p < NP; p++) total += sb.two_step_sent[inst][p];
+    return total;
+  endfunction
+
+  // Four domains: domain d has its grandmaster on A's port d and is relayed by every other port
+  task automatic onestep_bring_up(real ppm_a, real ppm_b);
+    one_step = 1;
+    one_step_a = 10'h3FF;
+    sb.check_hop_budget = 0;
+    bring_up(ppm_a, ppm_b, 0);
+    for (int d = 1; d < 4; d++) begin
+      a.set_roles(d, 10'h3FF & ~(10'h001 << d), 10'h001 << d);
+      b.set_roles(d, 10'h2FF, 10'h100);
+    end
+    a.enable(10'h3FF, 4'hF, 4'hF);
+    b.enable(10'h3FF, 4'hF, 4'hF);
+    net[0].port[1].partner.node.sync_domain = 1;
+    net[0].port[2].partner.node.sync_domain = 2;
+    net[0].port[3].partner.node.sync_domain = 3;
+    net[0].port[1].partner.node.one_step = 1;
+    net[0].port[2].partner.node.one_step = 1;
+    net[0].port[3].partner.node.one_step = 1;
+    net[0].port[1].partner.node.epoch = sb.gm_epoch;
+    net[0].port[2].partner.node.epoch = sb.gm_epoch;
+    net[0].port[3].partner.node.epoch = sb.gm_epoch;
+  endtask
+
+  // Relay to 1G and 10G ports with the MAC stalling, XGMII frames starting in lane 0 and lane 4,
+  // and a negative incoming correction on every third Sync
+  task automatic onestep_relay();
+    int count = scaled(4, 10);
+    int one_step_before = sb.one_step_checked;
+    int lanes_before[2] = '{sb.one_step_lanes[0], sb.one_step_lanes[1]};
+    int negative_before = sb.negative_corrections;
+    sb.check_hop_budget = 1;
+    for (int p = 0; p < NP; p++) begin
+      a.set_mac(p, 60 + $urandom % 41, p % 2 == 0, 0);
+      b.set_mac(p, 60 + $urandom % 41, p % 2 == 1, 0);
+    end
+    for (int k = 0; k < count; k++) begin
+      int lane = k % 2 == 0 ? 0 : 4;
+      for (int p = 8; p < NP; p++) begin
+        a.set_mac(p, 100, 0, lane);
+        b.set_mac(p, 100, 0, lane);
+      end
+      `GM.send_sync(0, (k % 3 == 1) ? 2000 + ($urandom % 50000) : 0);
+      #60us;
+    end
+    for (int p = 0; p < NP; p++) begin
+      a.set_mac(p, 100, 0, 2);
+      b.set_mac(p, 100, 0, 2);
+    end
+    check(sb.one_step_checked - one_step_before >= count * 18,
+          $sformatf("%0d one-step Syncs checked, %0d relayed", sb.one_step_checked - one_step_before, count * 18));
+    check(sb.one_step_lanes[0] > lanes_before[0] && sb.one_step_lanes[1] > lanes_before[1],
+          $sformatf("one-step Syncs in lane 0 %0d, in lane 4 %0d", sb.one_step_lanes[0] - lanes_before[0],
+                    sb.one_step_lanes[1] - lanes_before[1]));
+    check(sb.negative_corrections > negative_before, "no negative incoming correction checked");
+    sb.check_hop_budget = 0;
+    case_end(count * 18);
+  endtask
+
+  // DR-10: ports that missed Syncs number theirs differently, and still every port sends one-step
+  task automatic onestep_sequence_ids();
+    int first_seq[NP];
+    bit differ = 0;
+    int count = scaled(3, 6);
+    int fallbacks_before = two_step_total(0) + two_step_total(1);
+    real start = $realtime;
+    // The model drops a port from the masters while its role is off, and forgives the Syncs then
+    sb.exclude(0, 3, start, 1.0e30);
+    sb.exclude(0, 6, start, 1.0e30);
+    for (int k = 0; k < 3; k++) begin
+      bit [NP-1:0] masters = 10'h3FE;
+      if (k < 1) masters[3] = 0;
+      if (k < 2) masters[6] = 0;
+      a.set_roles(0, masters, 10'h001);
+      #2us;
+      `GM.send_sync();
+      #40us;
+    end
+    a.set_roles(0, 10'h3FE, 10'h001);
+    #5us;
+    sb.exclude(0, 3, start, $realtime);
+    sb.exclude(0, 6, start, $realtime);
+    start = $realtime;
+    for (int k = 0; k < count; k++) begin
+      `GM.send_sync();
+      if (k == 0) begin
+        #30us;
+        for (int p = 1; p < NP; p++) first_seq[p] = sb.last_sync_seq[0][p];
+      end else #40us;
+    end
+    for (int p = 2; p < NP; p++) if (first_seq[p] != first_seq[1]) differ = 1;
+    check(differ, "every master port of A numbered its Syncs alike, so the case did not arise");
+    expect_one_step(0, 10'h3FE, start, "sequenceIds apart");
+    check(two_step_total(0) + two_step_total(1) == fallbacks_before,
+          $sformatf("%0d Syncs sent two-step on one-step ports", two_step_total(0) + two_step_total(1) - fallbacks_before));
+    case_end(count * 18);
+  endtask
+
+  // A second boundary of A's LocalClock between the reference count and the SFD out, then one
+  // of B's with a 10G ingress. The prepare cannot start before the frame's last byte is in, so
+  // the boundary is placed after the end of the received frame and before the Sync leaves.
+  task automatic onestep_rollover();
+    int prior = sb.rollover_residences;
+    real roll_a = sb.next_second(0, GM_PORT, DIR_RX, $realtime);
+    real roll_b = sb.next_second(1, CHAIN_PORT, DIR_RX, $realtime);
+    real delay = cable_delay[0][GM_PORT] + 0.5 * cable_asymmetry[0][GM_PORT];
+    real launch, call, to_b;
+    check(roll_a > $realtime + 20000.0 && roll_b > roll_a + 20000.0,
+          $sformatf("second boundaries of A at %0.1f us and B at %0.1f us are not ahead in turn",
+                    roll_a / 1000.0, roll_b / 1000.0));
+    while ($realtime < roll_a - 100000.0) begin
+      `GM.send_sync();
+      #50us;
+    end
+    // A's Sync arrives 1.1 us before the boundary and ends 0.35 us before it
+    launch = roll_a - 1100.0 - delay - 4.0;
+    call = launch - 7 * 8.0 - 8.0;
+    if (call > $realtime) #(call - $realtime);
+    `GM.send_sync(0, 700);
+    #50us;
+    // B's Sync, timed from the last one, starts 0.3 us before B's boundary
+    if (sb.upstream[1].size() == 0) give_up("B received no Sync");
+    to_b = sb.upstream[1][$].t_pin - `GM.last_sync_launch;
+    while ($realtime < roll_b - 100000.0) begin
+      `GM.send_sync();
+      #50us;
+      to_b = sb.upstream[1][$].t_pin - `GM.last_sync_launch;
+    end
+    launch = roll_b - 300.0 - to_b;
+    call = launch - 7 * 8.0 - 8.0;
+    if (call > $realtime) #(call - $realtime);
+    `GM.send_sync(0, 900);
+    #50us;
+    run_syncs(scaled(1, 2), 50us);
+    check(sb.rollover_residences - prior >= 18,
+          $sformatf("%0d relayed Syncs had a residence across a second, 18 expected",
+                    sb.rollover_residences - prior));
+    case_end(0);
+  endtask
+
+  // DR-14: a 94-byte one-step Sync in at 1G leaves nine idle one-step ports within 1.5 us of its
+  // SFD, and the core's share (last FCS byte in to the last tlast of the nine) is at most 0.44 us
+  task automatic onestep_latency();
+    real worst_share = 0.0;
+    int count = scaled(3, 6);
+    sb.check_latency = 1;
+    for (int k = 0; k < count; k++) begin
+      real end_in, last_out = 0.0;
+      gm_sync_received(end_in);
+      #5us;
+      for (int p = 1; p < NP; p++) begin
+        check(sync_tlast[0][p] > end_in, $sformatf("no Sync tlast on A's port %0d after the Sync in", p));
+        if (sync_tlast[0][p] > last_out) last_out = sync_tlast[0][p];
+      end
+      // The monitor sees the end of the frame one line clock after its last FCS byte
+      if (last_out - (end_in - 8.0) > worst_share) worst_share = last_out - (end_in - 8.0);
+      #40us;
+    end
+    sb.check_latency = 0;
+    $display("[tb] core share of the relay latency, last FCS byte in to the last tlast of nine ports: worst %0.1f ns",
+             worst_share);
+    check(worst_share <= 440.0, $sformatf("core share %0.1f ns, limit 440 ns", worst_share));
+    check(sb.worst_latency[0][0] > 0.0 && sb.worst_latency[0][1] > 0.0, "no 1G or 10G egress measured");
+    case_end(count * 18);
+  endtask
+
+  // A 1G and a 10G Sync queued behind maximum-size frames
+  task automatic onestep_behind_frame();
+    real prior = sb.worst_latency[0][0];
+    int one_step_before = sb.one_step_sent[0][2];
+    sb.worst_latency[0][0] = 0.0;
     a.set_port_background(2, 1);
-    start_syncs();
-    run_syncs(1, 200us);
-    checked = sb.one_step_checked;
+    a.set_port_background(9, 1);
+    run_syncs(scaled(3, 6), 60us);
+    a.set_port_background(2, 0);
+    a.set_port_background(9, 0);
+    check(sb.worst_latency[0][0] > 10000.0,
+          $sformatf("no 1G Sync waited behind a maximum-size frame (worst %0.1f ns)", sb.worst_latency[0][0]));
+    check(sb.one_step_sent[0][2] > one_step_before, "no one-step Sync left port 2 behind a background frame");
+    if (prior > sb.worst_latency[0][0]) sb.worst_latency[0][0] = prior;
+    #30us;
+    case_end(scaled(3, 6) * 18);
+  endtask
+
+  // Four domains' Syncs arrive on four ports of A at once, each with nine one-step master ports
+  task automatic onestep_domains();
+    int count = scaled(3, 6);
+    int one_step_before = one_step_total(0);
+    for (int k = 0; k < count; k++) begin
+      fork
+        partner_sync(0);
+        partner_sync(1);
+        partner_sync(2);
+        partner_sync(3);
+      join
+      #60us;
+    end
+    // A port holds one one-step Sync at a time, so the others may go two-step with a Follow_Up
+    check(one_step_total(0) - one_step_before >= count * 9,
+          $sformatf("%0d one-step Syncs from A for %0d rounds of four domains", one_step_total(0) - one_step_before, count));
+    case_end(count * 36);
+  endtask
+
+  // Domain 0 and domain 1 Syncs meet at A with the second one later by 0 to 240 ns, so that its
+  // prepare and slot loads fall at every point of the first one's loads. A load that reaches its
+  // shim after the reference count is one outcome, which the pins do not show.
+  task automatic onestep_late_load();
+    int rounds = scaled(8, 16);
+    real skew = cable_delay[0][0] + 0.5 * cable_asymmetry[0][0] - cable_delay[0][1] - 0.5 * cable_asymmetry[0][1];
+    for (int k = 0; k < rounds; k++) begin
+      real offset = 240.0 * k / (rounds - 1) + skew;
+      fork
+        begin
+          if (offset < 0.0) #(-offset);
+          partner_sync(0);
+        end
+        begin
+          if (offset > 0.0) #(offset);
+          partner_sync(1);
+        end
+      join
+      #30us;
+    end
+    case_end(rounds * 18);
+  endtask
+
+  // A grandmaster change while one-step Syncs wait in the MACs of ports 2 and 9 behind maximum-size
+  // frames: they still leave one-step. Then DR-13: the change comes while the MACs of ports 4 and
+  // 9 stall with their slots loaded, and the next Sync on those ports goes one-step.
+  task automatic onestep_gm_change();
+    real start, resume;
+    int checked = sb.one_step_checked;
+    a.set_port_background(2, 1);
+    a.set_port_background(9, 1);
     sync_into_busy_mac(2);
     start = $realtime;
     sb.exclude(0, 0, start - 1000.0, 1.0e30);
@@ -720,110 +1062,128 @@ module tb_wc_chain;
     #5us;
     a.write_role(0, 0, wc_pkg::ROLE_SLAVE);
     a.write_role(1, 0, wc_pkg::ROLE_MASTER);
-    #20us;
-    check(a.tx_sync_flags(2, start) == 0, "the one-step Sync held across the grandmaster change did not leave one-step");
+    a.set_port_background(2, 0);
+    a.set_port_background(9, 0);
+    #30us;
+    check(a.tx_sync_flags(2, start - 2000.0) == 0, "the one-step Sync held on port 2 across the grandmaster change did not leave one-step");
+    check(a.tx_sync_flags(9, start - 2000.0) == 0, "the one-step Sync held on port 9 across the grandmaster change did not leave one-step");
     check(sb.one_step_checked > checked, "no one-step Sync checked across the grandmaster change");
     sb.exclude(0, 0, start - 1000.0, $realtime);
     sb.exclude(0, 1, start - 1000.0, $realtime);
-    #300us;
-    sb.relay_check_from = $realtime;
-    run_syncs(scaled(2, 3), 200us);
-    finish(scaled(3, 4) * 18);
+
+    // Stalled MACs
+    `GM.send_sync();
+    #20us;
+    a.set_mac(4, 0, 0, 2);
+    a.set_mac(9, 0, 0, 2);
+    start = $realtime;
+    for (int p = 0; p < NP; p++) sb.exclude(0, p, start, 1.0e30);
+    sb.exclude(1, CHAIN_PORT, start, 1.0e30);
+    `GM.send_sync();
+    #5us;
+    a.write_role(1, 0, wc_pkg::ROLE_SLAVE);
+    a.write_role(0, 0, wc_pkg::ROLE_MASTER);
+    #5us;
+    a.write_role(0, 0, wc_pkg::ROLE_SLAVE);
+    a.write_role(1, 0, wc_pkg::ROLE_MASTER);
+    a.set_mac(4, 100, 0, 2);
+    a.set_mac(9, 100, 0, 2);
+    #30us;
+    for (int p = 0; p < NP; p++) sb.exclude(0, p, start, $realtime);
+    sb.exclude(1, CHAIN_PORT, start, $realtime);
+    resume = $realtime;
+    sb.relay_check_from = resume;
+    run_syncs(scaled(2, 3), 50us);
+    expect_one_step(0, 10'h3FE, resume, "after the grandmaster change with stalled MACs");
+    case_end(scaled(2, 3) * 18);
   endtask
 
-  // Two domains: a domain-1 one-step Sync holds the slot of a port whose line is busy, so the
-  // domain-0 Sync right behind it leaves with twoStepFlag set and its Follow_Up
-  task automatic test_onestep_domains();
-    bring_up(20.0, -40.0, 0);
-    a.set_roles(1, 10'h3FE, 10'h001);
-    b.set_roles(1, 10'h2FF, 10'h100);
-    a.enable(10'h3FF, 4'h3, 4'h3);
-    b.enable(10'h3FF, 4'h3, 4'h3);
-    a.set_port_background(2, 1);
-    a.set_port_background(9, 1);
-    start_syncs();
-    for (int k = 0; k < scaled(3, 6); k++) begin
-      `GM.sync_domain = 1;
-      fork
-        `GM.send_sync();
-      join_none
-      #1;
-      `GM.sync_domain = 0;
-      `GM.send_sync();
-      #200us;
-    end
-    check(sb.fallbacks + sb.two_step_on_one_step > 0, "no Sync of domain 0 was sent two-step while domain 1 held the slot");
-    finish(scaled(3, 6) * 18);
+  // Ports of A cut by the cases below until the recovery case
+  bit [NP-1:0] cut_a = '0;
+
+  task automatic wait_until(real t);
+    if (t > $realtime) #(t - $realtime);
   endtask
 
-  // Link down in the middle of a one-step Sync on A's port 3
-  task automatic test_onestep_link_down();
+  // Cut port p of A just after the loads of the grandmaster's next Sync start (DR-11): the other
+  // ports send that Sync one-step, and the next one too
+  task automatic cut_during_loads(int p, real after_end_ns, int how);
+    real start = $realtime, end_in;
+    gm_sync_received(end_in);
+    wait_until(end_in + after_end_ns);
+    sb.exclude(0, p, start, 1.0e30);
+    cut_a[p] = 1;
+    case (how)
+      0: set_cable(0, p, 0);
+      default: begin
+        a.hold_port_reset(p, how == 2, 1);
+        sb.link_down(0, p);
+        #3us;
+        a.hold_port_reset(p, how == 2, 0);
+      end
+    endcase
+    #30us;
+    expect_one_step(0, 10'h3FE & ~cut_a, start, $sformatf("port %0d cut as the loads start", p));
+    start = $realtime;
+    `GM.send_sync();
+    #30us;
+    expect_one_step(0, 10'h3FE & ~cut_a, start, $sformatf("Sync after port %0d was cut", p));
+  endtask
+
+  // Link down in the middle of a one-step Sync on port 3, then on ports 4 and 5 as loads start
+  task automatic onestep_link_down();
     real start;
-    bring_up(10.0, -10.0, 0);
-    start_syncs();
-    run_syncs(1, 200us);
     `GM.send_sync();
     wait_tx_sync(3);
     start = $realtime;
     sb.exclude(0, 3, start - 2000.0, 1.0e30);
+    cut_a[3] = 1;
     set_cable(0, 3, 0);
-    #20us;
-    set_cable(0, 3, 1);
-    wait_as_capable(1.5ms);
-    sb.exclude(0, 3, start - 2000.0, $realtime);
-    sb.relay_check_from = $realtime;
-    run_syncs(scaled(2, 3), 200us);
-    finish(scaled(3, 4) * 18);
+    #40us;
+    cut_during_loads(4, 150.0, 0);
+    cut_during_loads(5, 200.0, 0);
+    case_end(0);
   endtask
 
-  // Transmit-half reset of a GMII and an XGMII port in the middle of a one-step Sync: the frame
-  // leaves marked bad from the reset on
-  task automatic test_onestep_reset_tx();
-    bring_up(-15.0, 25.0, 0);
-    start_syncs();
-    run_syncs(1, 200us);
+  // Transmit-half reset of ports 2 and 9 in the middle of a one-step Sync, whose frame leaves
+  // marked bad, then of port 6 as loads start
+  task automatic onestep_reset_tx();
+    real start;
     foreach (cut_ports[k]) begin
       int p = cut_ports[k];
       int count, later_bad;
       bit first_bad;
-      real start;
       `GM.send_sync();
       wait_tx_sync(p);
       start = $realtime;
       sb.exclude(0, p, start - 2000.0, 1.0e30);
+      cut_a[p] = 1;
       a.hold_port_reset(p, 0, 1);
       sb.link_down(0, p);
-      a.tx_frames_after(p, start - 2000.0, count, first_bad, later_bad);
       #3us;
       a.tx_frames_after(p, start - 2000.0, count, first_bad, later_bad);
       check(count >= 1 && first_bad, $sformatf("one-step Sync on port %0d cut by its transmit reset left unmarked", p));
       a.hold_port_reset(p, 0, 0);
-      wait_as_capable(1.5ms);
-      sb.exclude(0, p, start - 2000.0, $realtime);
+      #30us;
     end
-    sb.relay_check_from = $realtime;
-    run_syncs(scaled(2, 3), 200us);
-    finish(scaled(3, 4) * 18);
+    cut_during_loads(6, 170.0, 1);
+    case_end(0);
   endtask
 
-  // Receive-half reset in the middle of a one-step Sync: B's port 8 from A, then A's port 0 from
-  // the grandmaster. The cut Sync is not relayed.
-  task automatic test_onestep_reset_rx();
-    bring_up(35.0, -5.0, 0);
-    start_syncs();
-    run_syncs(1, 200us);
+  // Receive-half reset of port 7 as loads start, then in the middle of a one-step Sync on B's
+  // port 8 and on A's port 0, whose cut Syncs are not relayed
+  task automatic onestep_reset_rx();
+    real start;
+    cut_during_loads(7, 180.0, 2);
     for (int k = 0; k < 2; k++) begin
       int inst = k == 0 ? 1 : 0;
       int p = k == 0 ? CHAIN_PORT : GM_PORT;
       int sent_before = sb.emitted[inst][3][T_SYNC];
-      real start;
+      real limit = $realtime + 20000.0;
       `GM.send_sync();
-      begin
-        real limit = $realtime + 20000.0;
-        while ((inst == 1 ? !b.rx_in_sync(p, 40) : !a.rx_in_sync(p, 40)) && $realtime < limit)
-          @(posedge a.core_clk);
-        if ($realtime >= limit) give_up($sformatf("no Sync reached port %0d of instance %0d within 20 us", p, inst));
-      end
+      while ((inst == 1 ? !b.rx_in_sync(p, 40) : !a.rx_in_sync(p, 40)) && $realtime < limit)
+        @(posedge a.core_clk);
+      if ($realtime >= limit) give_up($sformatf("no Sync reached port %0d of instance %0d within 20 us", p, inst));
       start = $realtime;
       for (int q = 0; q < NP; q++) sb.exclude(inst, q, start - 2000.0, 1.0e30);
       if (inst == 1) b.hold_port_reset(p, 1, 1);
@@ -835,24 +1195,32 @@ module tb_wc_chain;
       #20us;
       check(sb.emitted[inst][3][T_SYNC] == sent_before,
             $sformatf("instance %0d relayed a one-step Sync cut by the receive reset of port %0d", inst, p));
-      wait_as_capable(1.5ms);
-      for (int q = 0; q < NP; q++) sb.exclude(inst, q, start - 2000.0, $realtime);
     end
+    case_end(0);
+  endtask
+
+  // Every port cut above comes back, and the next Syncs go one-step on every port
+  task automatic onestep_recovery();
+    for (int p = 3; p <= 5; p++) if (!cable_up[0][p]) set_cable(0, p, 1);
+    cut_a = '0;
+    wait_as_capable(1.5ms);
+    for (int i = 0; i < 2; i++) for (int p = 0; p < NP; p++) sb.exclude(i, p, 1.0e30, -1.0);
+    wait_calibrated(600us);
     sb.relay_check_from = $realtime;
-    run_syncs(scaled(2, 3), 200us);
-    finish(scaled(3, 4) * 18);
+    begin
+      real start = $realtime;
+      run_syncs(scaled(2, 3), 50us);
+      expect_one_step(0, 10'h3FE, start, "after recovery");
+      expect_one_step(1, 10'h2FF, start, "after recovery");
+    end
+    case_end(scaled(2, 3) * 18);
   endtask
 
   // The MAC gets the FCS of a one-step Sync wrong on a GMII and an XGMII port; the shim's
-  // correction must keep it wrong
-  task automatic test_onestep_bad_fcs();
-    bring_up(-45.0, 15.0, 0);
-    start_syncs();
-    run_syncs(1, 200us);
+  // correction keeps it wrong
+  task automatic onestep_bad_fcs();
     foreach (cut_ports[k]) begin
       int p = cut_ports[k] == 2 ? 4 : 9;
-      int count, later_bad;
-      bit first_bad;
       real start = $realtime;
       sb.exclude(0, p, start, start + 30000.0);
       a.set_sync_fcs_error(p, 1);
@@ -861,8 +1229,171 @@ module tb_wc_chain;
       check(a.tx_sync_bad_fcs(p, start) == 1, $sformatf("Sync sent by the MAC with a bad FCS left port %0d with a good one", p));
     end
     sb.relay_check_from = $realtime;
-    run_syncs(scaled(2, 3), 200us);
-    finish(scaled(3, 4) * 18);
+    run_syncs(scaled(1, 3), 50us);
+    case_end(scaled(1, 3) * 18);
+  endtask
+
+  // DR-12: EGRESS_LATENCY written over and over during one-step relay is refused while the
+  // port's ONE_STEP_ENABLE bit is set. Written with the bit clear, it moves the correction.
+  task automatic onestep_latency_writes();
+    bit hammer = 1;
+    int writes = 0;
+    real change;
+    longint moved = 40 * SCALE + 12345;
+    // A write that was taken would move timestamps, which the model must not learn from
+    for (int p = 1; p < NP; p++) begin
+      sb.sample_hold_from[0][p] = $realtime;
+      sb.sample_hold_until[0][p] = 1.0e30;
+    end
+    fork
+      begin
+        while (hammer) begin
+          int p = 1 + $urandom % (NP - 1);
+          longint path = p >= 8 ? XGMII_PATH_LATENCY : GMII_PATH_LATENCY;
+          logic [31:0] value;
+          a.write_reg(a.r_egress_latency(p), 32'(path + 1 + $urandom % 2000000));
+          a.read_reg(a.r_egress_latency(p), value);
+          check(value == 32'(path), $sformatf("EGRESS_LATENCY of one-step port %0d took a write: reads %08h", p, value));
+          writes++;
+        end
+      end
+      begin
+        run_syncs(scaled(4, 8), 40us);
+        hammer = 0;
+      end
+    join
+    $display("[tb] %0d EGRESS_LATENCY writes during one-step relay", writes);
+    check(writes >= 20, $sformatf("only %0d latency writes", writes));
+
+    // Every latency back to its value in case a write was taken
+    a.set_one_step('0);
+    for (int p = 1; p < NP; p++) a.write_reg(a.r_egress_latency(p), 32'(p >= 8 ? XGMII_PATH_LATENCY : GMII_PATH_LATENCY));
+    a.set_one_step(one_step_a);
+    #10us;
+    for (int p = 1; p < NP; p++) sb.sample_hold_until[0][p] = $realtime;
+
+    // Port 5 with one-step off takes a new latency, which the next one-step Syncs carry
+    change = $realtime;
+    sb.sample_hold_from[0][5] = change - 3000.0;
+    sb.sample_hold_until[0][5] = change + 5000.0;
+    a.set_one_step(one_step_a & ~10'h020);
+    a.write_reg(a.r_egress_latency(5), 32'(GMII_PATH_LATENCY + moved));
+    sb.latency[0][5][DIR_TX] = GMII_PATH_LATENCY + moved;
+    a.set_one_step(one_step_a);
+    begin
+      logic [31:0] value;
+      a.read_reg(a.r_egress_latency(5), value);
+      check(value == 32'(GMII_PATH_LATENCY + moved), $sformatf("EGRESS_LATENCY of port 5 with one-step off reads %08h", value));
+    end
+    #10us;
+    begin
+      int prior = sb.one_step_sent[0][5];
+      run_syncs(scaled(2, 4), 40us);
+      check(sb.one_step_sent[0][5] - prior == scaled(2, 4), "port 5 did not send one-step with its new latency");
+    end
+    change = $realtime;
+    sb.sample_hold_from[0][5] = change - 3000.0;
+    sb.sample_hold_until[0][5] = change + 5000.0;
+    a.set_one_step(one_step_a & ~10'h020);
+    a.write_reg(a.r_egress_latency(5), 32'(GMII_PATH_LATENCY));
+    sb.latency[0][5][DIR_TX] = GMII_PATH_LATENCY;
+    a.set_one_step(one_step_a);
+    #10us;
+    case_end(scaled(6, 12) * 18);
+  endtask
+
+  // DR-7: A's core reset while a one-step Sync waits in its MAC. The shim sends it with
+  // twoStepFlag set, since the core that would send the Follow_Up is gone.
+  task automatic onestep_core_reset();
+    real start;
+    a.set_port_background(2, 1);
+    sync_into_busy_mac(2);
+    start = $realtime;
+    for (int p = 0; p < NP; p++) sb.exclude(0, p, start - 5000.0, 1.0e30);
+    sb.exclude(1, CHAIN_PORT, start - 5000.0, 1.0e30);
+    a.hold_core_reset(1);
+    #20us;
+    @(negedge a.core_clk);
+    a.hold_core_reset(0);
+    a.set_port_background(2, 0);
+    check(a.reset_violations == 0, "A accepted a transfer during its core reset");
+    check(a.tx_sync_flags(2, start) == 1, "the one-step Sync waiting in the MAC during the core reset did not leave with twoStepFlag set");
+    sb.reset_instance(0);
+    a.configure((1000 * NS_PER_SEC + 500_000_000) * SCALE, -12, -12);
+    a.set_roles(0, 10'h3FE, 10'h001);
+    for (int d = 1; d < 4; d++) a.set_roles(d, 10'h3FF & ~(10'h001 << d), 10'h001 << d);
+    a.set_one_step(one_step_a);
+    a.enable(10'h3FF, 4'hF, 4'hF);
+    wait_as_capable(1.5ms);
+    wait_calibrated(600us);
+    for (int p = 0; p < NP; p++) sb.exclude(0, p, start - 5000.0, $realtime);
+    sb.exclude(1, CHAIN_PORT, start - 5000.0, $realtime);
+    sb.relay_check_from = $realtime;
+    run_syncs(scaled(2, 3), 50us);
+    case_end(scaled(2, 3) * 18);
+  endtask
+
+  task automatic run_case_body(string name);
+    case (name)
+      "onestep_rollover": onestep_rollover();
+      "onestep_relay": onestep_relay();
+      "onestep_sequence_ids": onestep_sequence_ids();
+      "onestep_latency": onestep_latency();
+      "onestep_behind_frame": onestep_behind_frame();
+      "onestep_domains": onestep_domains();
+      "onestep_late_load": onestep_late_load();
+      "onestep_gm_change": onestep_gm_change();
+      "onestep_latency_writes": onestep_latency_writes();
+      "onestep_bad_fcs": onestep_bad_fcs();
+      "onestep_link_down": onestep_link_down();
+      "onestep_reset_tx": onestep_reset_tx();
+      "onestep_reset_rx": onestep_reset_rx();
+      "onestep_recovery": onestep_recovery();
+      "onestep_core_reset": onestep_core_reset();
+      default: $fatal(1, "unknown case %s", name);
+    endcase
+  endtask
+
+  // The suite, or one case with the recovery it needs. Cases that cut ports run after those
+  // that need every port, and the core reset comes last.
+  task automatic test_onestep_cases(string only);
+    string names[$] = '{"onestep_rollover", "onestep_relay", "onestep_sequence_ids", "onestep_latency",
+                        "onestep_behind_frame", "onestep_domains", "onestep_late_load",
+                        "onestep_gm_change", "onestep_latency_writes", "onestep_bad_fcs",
+                        "onestep_link_down", "onestep_reset_tx", "onestep_reset_rx",
+                        "onestep_recovery", "onestep_core_reset"};
+    int budgets[$] = '{1500, 800, 600, 400, 600, 600, 800, 800, 800, 500, 500, 500, 600, 2500, 3000};
+    if (only == "onestep_rollover") begin
+      lead_a = 800_000;
+      lead_b = 950_000;
+    end else if (only == "") begin
+      lead_a = 800_000;
+      lead_b = 950_000;
+    end
+    cycle_limit = 60_000_000;
+    case_begin("onestep_bring_up");
+    onestep_bring_up(35.0, -40.0);
+    start_syncs();
+    case_verdict();
+    foreach (names[k]) begin
+      if (only != "" && names[k] != only
+          && !(names[k] == "onestep_recovery" && only inside {"onestep_link_down", "onestep_reset_tx", "onestep_reset_rx"}))
+        continue;
+      run_case(names[k], (long_form ? 2.0 : 1.0) * budgets[k] * 1000.0);
+    end
+    case_begin("onestep_closing");
+    sb.drain($realtime + 1.0e9);
+    sb.final_response_check($realtime);
+    sb.report(test);
+    close_dump();
+    case_verdict();
+    $display("[tb] end at %0.1f us", $realtime / 1000.0);
+    if (failures == 0 && sb.errors == 0 && cases_failed == 0)
+      $display("TEST PASSED (%s, %0d checks)", test, checks + sb.relay_checked);
+    else
+      $fatal(1, "TEST FAILED (%s): %0d cases failed, %0d checks and %0d scoreboard errors", test,
+             cases_failed, failures, sb.errors);
+    $finish;
   endtask
 
   initial begin
@@ -870,10 +1401,12 @@ module tb_wc_chain;
     long_form = $test$plusargs("long");
     one_step = test.substr(0, 6) == "onestep";
     // mkdir is atomic, so runs of the same test in parallel each get a folder of their own
-    void'($system("mkdir -p build/top/dump"));
+    void'($value$plusargs("dump_root=%s", dump_root));
+    void'($system($sformatf("mkdir -p %s/dump", dump_root)));
     for (int k = 0; k < 1000; k++)
-      if ($system($sformatf("mkdir build/top/dump/%s_%0d 2>/dev/null", test, k)) == 0) begin
-        dump_path = $sformatf("build/top/dump/%s_%0d/frames.txt", test, k);
+      if ($system($sformatf("mkdir %s/dump/%s_%0d 2>/dev/null", dump_root, test, k)) == 0) begin
+        dump_dir = $sformatf("%s/dump/%s_%0d", dump_root, test, k);
+        dump_path = {dump_dir, "/frames.txt"};
         break;
       end
     void'($value$plusargs("dump=%s", dump_path));
@@ -912,18 +1445,11 @@ module tb_wc_chain;
       "axis_cut": test_axis_cut();
       "cpl_early": test_cpl_early();
       "domain0_off": test_domain0_off();
-      "onestep": test_onestep();
-      "onestep_rollover": test_rollover();
-      "onestep_behind_frame": test_sync_behind_frame();
-      "onestep_latency": test_latency();
-      "onestep_domains": test_onestep_domains();
-      "onestep_core_reset": test_onestep_core_reset();
-      "onestep_gm_change": test_onestep_gm_change();
-      "onestep_link_down": test_onestep_link_down();
-      "onestep_reset_tx": test_onestep_reset_tx();
-      "onestep_reset_rx": test_onestep_reset_rx();
-      "onestep_bad_fcs": test_onestep_bad_fcs();
-      default: $fatal(1, "unknown test %s", test);
+      "onestep_suite": test_onestep_cases("");
+      "onestep": test_onestep_cases("onestep_relay");
+      default:
+        if (one_step) test_onestep_cases(test);
+        else $fatal(1, "unknown test %s", test);
     endcase
   end
 
