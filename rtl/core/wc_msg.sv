@@ -18,6 +18,7 @@ module wc_msg
     parameter type pdcfg_req_t = wc_pdcfg_req_t,
     parameter type pdcfg_rsp_t = wc_pdcfg_rsp_t,
     parameter type cnt_evt_t = wc_cnt_evt_t,
+    parameter type slot_t = wc_onestep_slot_t,
     localparam int unsigned NP = CFG.num_ports,
     localparam int unsigned ND = CFG.num_domains
 ) (
@@ -104,7 +105,15 @@ module wc_msg
     output logic                   cnt_valid,
     output cnt_evt_t               cnt,
     input  logic                   cnt_ready,
-    output logic     [NUM_IRQ-1:0] irq_set
+    output logic     [NUM_IRQ-1:0] irq_set,
+
+    // One-step slots of the transmit shims, and the cycle count of wc_lclk
+    input  logic [COUNT_W-1:0] count,
+    output logic               slot_valid[NP],
+    output slot_t              slot      [NP],
+    input  logic               slot_ready[NP],
+    input  logic               slot_busy [NP],
+    output logic               slot_clear[NP]
 );
 
   localparam int unsigned NUM_EVT_SRC = 2 * NP + 5;
@@ -207,6 +216,20 @@ module wc_msg
   logic     [   DOMAIN_W-1:0]               sync_ref_domain;
   logic     [           15:0]               sync_ref_id;
 
+  // One-step loads
+  logic                                     os_start_ok;
+  logic                                     os_start;
+  logic     [         NP-1:0]               os_start_load;
+  logic                                     os_take;
+  logic     [         NP-1:0]               os_flag_set;
+  logic     [   DOMAIN_W-1:0]               os_load_domain;
+  logic     [         NP-1:0]               os_one_step;
+  logic     [         NP-1:0][DOMAIN_W-1:0] os_one_step_domain;
+  logic                                     os_req_valid;
+  logic     [   DOMAIN_W-1:0]               os_req_domain;
+  logic     [         NP-1:0]               os_req_ports;
+  logic     [         NP-1:0]               sync_tlast;
+
   logic     [NUM_EVT_SRC-1:0]               evt_valid;
   cnt_evt_t [NUM_EVT_SRC-1:0]               evt;
   logic     [NUM_EVT_SRC-1:0]               evt_ack;
@@ -263,6 +286,17 @@ module wc_msg
       .sync_ref_valid (sync_ref_valid),
       .sync_ref_domain(sync_ref_domain),
       .sync_ref_id    (sync_ref_id),
+      .os_start_ok       (os_start_ok),
+      .os_start          (os_start),
+      .os_start_load     (os_start_load),
+      .os_take           (os_take),
+      .os_flag_set       (os_flag_set),
+      .os_load_domain    (os_load_domain),
+      .os_one_step       (os_one_step),
+      .os_one_step_domain(os_one_step_domain),
+      .req_valid         (os_req_valid),
+      .req_domain        (os_req_domain),
+      .req_ports         (os_req_ports),
       .sync_evt_valid (sync_evt_valid),
       .sync_evt       (sync_evt),
       .sync_evt_ack   (sync_evt_ack),
@@ -282,6 +316,8 @@ module wc_msg
   rec_idx_t                               done_rec;
   logic                                   refuse_irq;
   logic                                   nrec_irq;
+  logic                                   done_one_step;
+  logic                                   done_two_step;
 
   wc_msg_builder #(
       .CFG(CFG),
@@ -317,6 +353,8 @@ module wc_msg
       .done_rec        (done_rec),
       .build_active    (build_active),
       .build_job       (build_job),
+      .done_one_step   (done_one_step),
+      .done_two_step   (done_two_step),
       .refuse_evt_valid(refuse_evt_valid),
       .refuse_evt      (refuse_evt),
       .refuse_evt_ack  (refuse_evt_ack),
@@ -343,6 +381,9 @@ module wc_msg
       .abort_valid  (abort_valid),
       .done_port    (done_port),
       .done_slot    (done_slot),
+      .done_two_step(done_one_step && done_two_step),
+      .done_rec     (done_rec),
+      .sync_tlast   (sync_tlast),
       .slot_free    (slot_free),
       .free_slot    (free_slot),
       .bank_we      (bank_we),
@@ -421,6 +462,70 @@ module wc_msg
   );
 
   assign bmca_rpt_valid = 1'b0;
+
+  // One-step slots
+  logic  [NP-1:0] slot_valid_vec;
+  slot_t [NP-1:0] slot_vec;
+  logic  [NP-1:0] slot_ready_vec;
+  logic  [NP-1:0] slot_busy_vec;
+  logic  [NP-1:0] slot_clear_vec;
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      slot_valid[p] = slot_valid_vec[p];
+      slot[p] = slot_vec[p];
+      slot_clear[p] = slot_clear_vec[p];
+      slot_ready_vec[p] = slot_ready[p];
+      slot_busy_vec[p] = slot_busy[p];
+    end
+  end
+
+  wc_msg_slots #(
+      .CFG     (CFG),
+      .tx_req_t(tx_req_t),
+      .rpt_t   (rpt_t),
+      .slot_t  (slot_t)
+  ) u_slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs           (regs),
+      .port_up        (up),
+      .count          (count),
+      .sync_tx_valid  (sync_tx_valid),
+      .sync_tx        (sync_tx),
+      .start_ok       (os_start_ok),
+      .start          (os_start),
+      .start_load     (os_start_load),
+      .take           (os_take),
+      .flag_set       (os_flag_set),
+      .load_domain    (os_load_domain),
+      .req_valid      (os_req_valid),
+      .req_domain     (os_req_domain),
+      .req_ports      (os_req_ports),
+      .pick_valid     (pick_valid),
+      .pick_job       (pick_job),
+      .build_abort    (abort_valid && done_one_step),
+      .build_two_step (commit_valid && done_one_step && done_two_step),
+      .done_port      (done_port),
+      .sync_tlast     (sync_tlast),
+      .cpl_valid      (cpl_valid_vec),
+      .cpl_tag        (cpl_tag_vec),
+      .cpl_dropped    (cpl_dropped_vec),
+      .rpt            (rpt),
+      .sync_rpt_valid (sync_rpt_valid),
+      .sync_rpt_ready (sync_rpt_ready),
+      .one_step       (os_one_step),
+      .one_step_domain(os_one_step_domain),
+      .ram_op         (ram_op[CLIENT_SLOTS]),
+      .ram_grant      (ram_grant[CLIENT_SLOTS]),
+      .ram_rsp_valid  (ram_rsp_valid[CLIENT_SLOTS]),
+      .ram_rdata      (ram_rdata),
+      .slot_valid     (slot_valid_vec),
+      .slot           (slot_vec),
+      .slot_ready     (slot_ready_vec),
+      .slot_busy      (slot_busy_vec),
+      .slot_clear     (slot_clear_vec)
+  );
 
   // Timers and interval settings
   wc_msg_timers #(
