@@ -18,6 +18,7 @@ module tb_wc_chain;
   int case_failures_at = 0;
   int case_errors_at = 0;
   int case_relays_at = 0;
+  int case_mac_errors_at = 0;
   int cases_failed = 0;
   int case_serial = 0;
   event case_gave_up;
@@ -25,6 +26,7 @@ module tb_wc_chain;
   string dump_path;
   string dump_dir;
   string dump_root = "build/top";
+  int dump_count_at_open = 0;
   bit skip_lclk_load = 0;
 
   // The long form of a test runs more Syncs with the same checks
@@ -671,20 +673,20 @@ module tb_wc_chain;
     case_failures_at = failures;
     case_errors_at = sb.errors;
     case_relays_at = sb.relay_checked;
+    case_mac_errors_at = a.mac_errors() + b.mac_errors();
     in_case = 1;
     $display("[tb] case %s at %0.1f us", name, $realtime / 1000.0);
     $fflush();
   endtask
 
   // Late relay checks of the case, its frames through tshark, then the verdict
+  // Relays end within 20 us of their Sync on these lines, so older Syncs get their final check
   task automatic case_end(int min_relays);
-    int status;
-    string reason;
-    #70us;
-    sb.drain($realtime);
+    #25us;
+    sb.drain($realtime + 40000.0);
     check(sb.relay_checked - case_relays_at >= min_relays,
           $sformatf("only %0d relayed corrections checked, %0d needed", sb.relay_checked - case_relays_at, min_relays));
-    check(a.mac_errors() + b.mac_errors() == 0, "MAC BFM protocol errors");
+    check(a.mac_errors() + b.mac_errors() == case_mac_errors_at, "MAC BFM protocol errors");
     close_dump();
     case_verdict();
     case_serial++;
@@ -729,8 +731,8 @@ module tb_wc_chain;
     join
     if (cut) begin
       sb.relay_check_from = 1.0e30;
-      #70us;
-      sb.drain($realtime);
+      #25us;
+      sb.drain($realtime + 40000.0);
       close_dump();
       case_verdict();
       case_serial++;
@@ -740,8 +742,6 @@ module tb_wc_chain;
   endtask
 
   // Frames of the dump since it was opened go through tshark
-  int dump_count_at_open = 0;
-
   task automatic close_dump();
     int status;
     $fclose(sb.dump_fd);
@@ -862,7 +862,7 @@ module tb_wc_chain;
         b.set_mac(p, 100, 0, lane);
       end
       `GM.send_sync(0, (k % 3 == 1) ? 2000 + ($urandom % 50000) : 0);
-      #60us;
+      #30us;
     end
     for (int p = 0; p < NP; p++) begin
       a.set_mac(p, 100, 0, 2);
@@ -895,7 +895,7 @@ module tb_wc_chain;
       a.set_roles(0, masters, 10'h001);
       #2us;
       `GM.send_sync();
-      #40us;
+      #25us;
     end
     a.set_roles(0, 10'h3FE, 10'h001);
     #5us;
@@ -904,10 +904,8 @@ module tb_wc_chain;
     start = $realtime;
     for (int k = 0; k < count; k++) begin
       `GM.send_sync();
-      if (k == 0) begin
-        #30us;
-        for (int p = 1; p < NP; p++) first_seq[p] = sb.last_sync_seq[0][p];
-      end else #40us;
+      #25us;
+      if (k == 0) for (int p = 1; p < NP; p++) first_seq[p] = sb.last_sync_seq[0][p];
     end
     for (int p = 2; p < NP; p++) if (first_seq[p] != first_seq[1]) differ = 1;
     check(differ, "every master port of A numbered its Syncs alike, so the case did not arise");
@@ -975,7 +973,7 @@ module tb_wc_chain;
       end
       // The monitor sees the end of the frame one line clock after its last FCS byte
       if (last_out - (end_in - 8.0) > worst_share) worst_share = last_out - (end_in - 8.0);
-      #40us;
+      #20us;
     end
     sb.check_latency = 0;
     $display("[tb] core share of the relay latency, last FCS byte in to the last tlast of nine ports: worst %0.1f ns",
@@ -992,7 +990,7 @@ module tb_wc_chain;
     sb.worst_latency[0][0] = 0.0;
     a.set_port_background(2, 1);
     a.set_port_background(9, 1);
-    run_syncs(scaled(3, 6), 60us);
+    run_syncs(scaled(3, 6), 40us);
     a.set_port_background(2, 0);
     a.set_port_background(9, 0);
     check(sb.worst_latency[0][0] > 10000.0,
@@ -1014,7 +1012,7 @@ module tb_wc_chain;
         partner_sync(2);
         partner_sync(3);
       join
-      #60us;
+      #30us;
     end
     // A port holds one one-step Sync at a time, so the others may go two-step with a Follow_Up
     check(one_step_total(0) - one_step_before >= count * 9,
@@ -1040,7 +1038,7 @@ module tb_wc_chain;
           partner_sync(1);
         end
       join
-      #30us;
+      #20us;
     end
     case_end(rounds * 18);
   endtask
@@ -1093,7 +1091,7 @@ module tb_wc_chain;
     sb.exclude(1, CHAIN_PORT, start, $realtime);
     resume = $realtime;
     sb.relay_check_from = resume;
-    run_syncs(scaled(2, 3), 50us);
+    run_syncs(scaled(2, 3), 30us);
     expect_one_step(0, 10'h3FE, resume, "after the grandmaster change with stalled MACs");
     case_end(scaled(2, 3) * 18);
   endtask
@@ -1209,7 +1207,7 @@ module tb_wc_chain;
     sb.relay_check_from = $realtime;
     begin
       real start = $realtime;
-      run_syncs(scaled(2, 3), 50us);
+      run_syncs(scaled(2, 3), 30us);
       expect_one_step(0, 10'h3FE, start, "after recovery");
       expect_one_step(1, 10'h2FF, start, "after recovery");
     end
@@ -1229,8 +1227,22 @@ module tb_wc_chain;
       check(a.tx_sync_bad_fcs(p, start) == 1, $sformatf("Sync sent by the MAC with a bad FCS left port %0d with a good one", p));
     end
     sb.relay_check_from = $realtime;
-    run_syncs(scaled(1, 3), 50us);
+    run_syncs(scaled(1, 3), 30us);
     case_end(scaled(1, 3) * 18);
+  endtask
+
+  // With the port's one-step bit clear, a write is refused only while a slot load is in flight,
+  // so it is read back and written again until it takes
+  task automatic write_latency(int p, longint value);
+    logic [31:0] seen;
+    int tries = 0;
+    do begin
+      a.write_reg(a.r_egress_latency(p), 32'(value));
+      a.read_reg(a.r_egress_latency(p), seen);
+      tries++;
+    end while (seen != 32'(value) && tries < 3);
+    check(seen == 32'(value), $sformatf("EGRESS_LATENCY of port %0d with one-step off reads %08h after %0d writes", p, seen, tries));
+    sb.latency[0][p][DIR_TX] = value;
   endtask
 
   // DR-12: EGRESS_LATENCY written over and over during one-step relay is refused while the
@@ -1258,7 +1270,7 @@ module tb_wc_chain;
         end
       end
       begin
-        run_syncs(scaled(4, 8), 40us);
+        run_syncs(scaled(4, 8), 30us);
         hammer = 0;
       end
     join
@@ -1267,7 +1279,7 @@ module tb_wc_chain;
 
     // Every latency back to its value in case a write was taken
     a.set_one_step('0);
-    for (int p = 1; p < NP; p++) a.write_reg(a.r_egress_latency(p), 32'(p >= 8 ? XGMII_PATH_LATENCY : GMII_PATH_LATENCY));
+    for (int p = 1; p < NP; p++) write_latency(p, p >= 8 ? XGMII_PATH_LATENCY : GMII_PATH_LATENCY);
     a.set_one_step(one_step_a);
     #10us;
     for (int p = 1; p < NP; p++) sb.sample_hold_until[0][p] = $realtime;
@@ -1277,26 +1289,19 @@ module tb_wc_chain;
     sb.sample_hold_from[0][5] = change - 3000.0;
     sb.sample_hold_until[0][5] = change + 5000.0;
     a.set_one_step(one_step_a & ~10'h020);
-    a.write_reg(a.r_egress_latency(5), 32'(GMII_PATH_LATENCY + moved));
-    sb.latency[0][5][DIR_TX] = GMII_PATH_LATENCY + moved;
+    write_latency(5, GMII_PATH_LATENCY + moved);
     a.set_one_step(one_step_a);
-    begin
-      logic [31:0] value;
-      a.read_reg(a.r_egress_latency(5), value);
-      check(value == 32'(GMII_PATH_LATENCY + moved), $sformatf("EGRESS_LATENCY of port 5 with one-step off reads %08h", value));
-    end
     #10us;
     begin
       int prior = sb.one_step_sent[0][5];
-      run_syncs(scaled(2, 4), 40us);
+      run_syncs(scaled(2, 4), 30us);
       check(sb.one_step_sent[0][5] - prior == scaled(2, 4), "port 5 did not send one-step with its new latency");
     end
     change = $realtime;
     sb.sample_hold_from[0][5] = change - 3000.0;
     sb.sample_hold_until[0][5] = change + 5000.0;
     a.set_one_step(one_step_a & ~10'h020);
-    a.write_reg(a.r_egress_latency(5), 32'(GMII_PATH_LATENCY));
-    sb.latency[0][5][DIR_TX] = GMII_PATH_LATENCY;
+    write_latency(5, GMII_PATH_LATENCY);
     a.set_one_step(one_step_a);
     #10us;
     case_end(scaled(6, 12) * 18);
@@ -1329,7 +1334,7 @@ module tb_wc_chain;
     for (int p = 0; p < NP; p++) sb.exclude(0, p, start - 5000.0, $realtime);
     sb.exclude(1, CHAIN_PORT, start - 5000.0, $realtime);
     sb.relay_check_from = $realtime;
-    run_syncs(scaled(2, 3), 50us);
+    run_syncs(scaled(2, 3), 30us);
     case_end(scaled(2, 3) * 18);
   endtask
 
