@@ -147,6 +147,7 @@ package wc_model_pkg;
     int follow_ups = 0;
     real resp_pin;
     int resp_lane;
+    bit final_checked = 0;
   endclass
 
   class scoreboard;
@@ -840,7 +841,10 @@ package wc_model_pkg;
         for (int p = 0; p < NUM_PORTS; p++)
           for (int k = 0; k < requests[i][p].size(); k++) begin
             request_record r = requests[i][p][k];
-            if (!port_enabled[i][p] || excluded(i, p, r.t_pin) || r.t_pin > now - 100000.0) continue;
+            if (!port_enabled[i][p] || excluded(i, p, r.t_pin) || r.t_pin > now - 100000.0
+                || r.final_checked)
+              continue;
+            r.final_checked = 1;
             // Only the latest request of a port is remembered, so a response whose report comes
             // after a newer request gets no follow-up
             if (r.responses == 1 && r.follow_ups == 0 && k + 1 < requests[i][p].size()

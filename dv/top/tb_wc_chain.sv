@@ -19,6 +19,7 @@ module tb_wc_chain;
   int case_errors_at = 0;
   int case_relays_at = 0;
   int case_mac_errors_at = 0;
+  int case_hops_at = 0;
   int cases_failed = 0;
   int case_serial = 0;
   event case_gave_up;
@@ -179,9 +180,19 @@ module tb_wc_chain;
   longint lead_a = 1_400_000;
   longint lead_b = 2_100_000;
 
+  // In a shared run the instances are up already, and a test only sets its background traffic
+  bit shared_run = 0;
+  bit instances_up = 0;
+
   task automatic bring_up(real ppm_a, real ppm_b, bit background);
     longint load_a = (1000 * NS_PER_SEC + NS_PER_SEC - lead_a - ($urandom % 100_000)) * SCALE;
     longint load_b = (2000 * NS_PER_SEC + NS_PER_SEC - lead_b - ($urandom % 100_000)) * SCALE;
+    if (instances_up) begin
+      a.set_background(background);
+      b.set_background(background);
+      return;
+    end
+    instances_up = shared_run;
     sb.peer_inst[0][CHAIN_PORT] = 1;
     sb.peer_inst[1][CHAIN_PORT] = 0;
     a.start_clocks(ppm_a);
@@ -220,6 +231,12 @@ module tb_wc_chain;
   // End of a test: late checks, the counts that prove the checks ran, the pcap decode
   task automatic finish(int min_relays);
     int status;
+    if (shared_run) begin
+      check(!sb.check_hop_budget || sb.hop_errors_checked - case_hops_at >= min_relays,
+            $sformatf("only %0d hop errors measured, %0d needed", sb.hop_errors_checked - case_hops_at, min_relays));
+      case_end(min_relays);
+      return;
+    end
     #100us;
     sb.drain($realtime + 1.0e9);
     sb.final_response_check($realtime);
@@ -674,6 +691,7 @@ module tb_wc_chain;
     case_errors_at = sb.errors;
     case_relays_at = sb.relay_checked;
     case_mac_errors_at = a.mac_errors() + b.mac_errors();
+    case_hops_at = sb.hop_errors_checked;
     in_case = 1;
     $display("[tb] case %s at %0.1f us", name, $realtime / 1000.0);
     $fflush();
@@ -684,6 +702,7 @@ module tb_wc_chain;
   task automatic case_end(int min_relays);
     #25us;
     sb.drain($realtime + 40000.0);
+    sb.final_response_check($realtime);
     check(sb.relay_checked - case_relays_at >= min_relays,
           $sformatf("only %0d relayed corrections checked, %0d needed", sb.relay_checked - case_relays_at, min_relays));
     check(a.mac_errors() + b.mac_errors() == case_mac_errors_at, "MAC BFM protocol errors");
@@ -1338,7 +1357,77 @@ module tb_wc_chain;
     case_end(scaled(2, 3) * 18);
   endtask
 
+  // Settings a two-step test leaves behind go back to those of a bring-up
+  task automatic chain_case(string name);
+    for (int p = 0; p < NP; p++) begin
+      a.set_mac(p, 100, 0, 2);
+      b.set_mac(p, 100, 0, 2);
+      extra_responders[0][p] = 0;
+      extra_responders[1][p] = 0;
+    end
+    a.set_background(0);
+    b.set_background(0);
+    sb.check_hop_budget = 0;
+    sb.check_latency = 0;
+    foreach (sb.worst_latency[i, j]) sb.worst_latency[i][j] = 0.0;
+    sb.relay_check_from = $realtime;
+    case (name)
+      "e2e": test_e2e();
+      "latency": test_latency();
+      "fup_corner": test_fup_corner();
+      "two_responders": test_two_responders();
+      "link_down": test_link_down();
+      "sync_behind_frame": test_sync_behind_frame();
+      "master_down": test_master_down();
+      "rx_burst": test_rx_burst();
+      "reset_gmii_rx": port_half_reset(2, 1);
+      "reset_gmii_tx": port_half_reset(2, 0);
+      "reset_xgmii_rx": port_half_reset(9, 1);
+      "reset_xgmii_tx": port_half_reset(9, 0);
+      "axis_cut": test_axis_cut();
+      "cpl_early": test_cpl_early();
+      "reset_core": test_reset_core();
+      default: $fatal(1, "unknown case %s", name);
+    endcase
+  endtask
+
+  // Two-step chain tests in turn after one bring-up. The core reset of B comes last.
+  task automatic test_chain_cases();
+    string names[$] = '{"e2e", "latency", "fup_corner", "two_responders", "sync_behind_frame",
+                        "master_down", "rx_burst", "cpl_early", "link_down", "axis_cut",
+                        "reset_gmii_rx", "reset_gmii_tx", "reset_xgmii_rx", "reset_xgmii_tx",
+                        "reset_core"};
+    shared_run = 1;
+    cycle_limit = 80_000_000;
+    case_begin("chain_bring_up");
+    bring_up(30.0, -30.0, 0);
+    start_syncs();
+    case_verdict();
+    foreach (names[k]) run_case(names[k], 4.0e6);
+    closing("chain_closing");
+  endtask
+
+  task automatic closing(string name);
+    case_begin(name);
+    sb.drain($realtime + 1.0e9);
+    sb.final_response_check($realtime);
+    sb.report(test);
+    close_dump();
+    case_verdict();
+    $display("[tb] end at %0.1f us", $realtime / 1000.0);
+    if (failures == 0 && sb.errors == 0 && cases_failed == 0)
+      $display("TEST PASSED (%s, %0d checks)", test, checks + sb.relay_checked);
+    else
+      $fatal(1, "TEST FAILED (%s): %0d cases failed, %0d checks and %0d scoreboard errors", test,
+             cases_failed, failures, sb.errors);
+    $finish;
+  endtask
+
   task automatic run_case_body(string name);
+    if (name.substr(0, 6) != "onestep") begin
+      chain_case(name);
+      return;
+    end
     case (name)
       "onestep_rollover": onestep_rollover();
       "onestep_relay": onestep_relay();
@@ -1386,19 +1475,7 @@ module tb_wc_chain;
         continue;
       run_case(names[k], (long_form ? 2.0 : 1.0) * budgets[k] * 1000.0);
     end
-    case_begin("onestep_closing");
-    sb.drain($realtime + 1.0e9);
-    sb.final_response_check($realtime);
-    sb.report(test);
-    close_dump();
-    case_verdict();
-    $display("[tb] end at %0.1f us", $realtime / 1000.0);
-    if (failures == 0 && sb.errors == 0 && cases_failed == 0)
-      $display("TEST PASSED (%s, %0d checks)", test, checks + sb.relay_checked);
-    else
-      $fatal(1, "TEST FAILED (%s): %0d cases failed, %0d checks and %0d scoreboard errors", test,
-             cases_failed, failures, sb.errors);
-    $finish;
+    closing("onestep_closing");
   endtask
 
   initial begin
@@ -1451,6 +1528,7 @@ module tb_wc_chain;
       "cpl_early": test_cpl_early();
       "domain0_off": test_domain0_off();
       "onestep_suite": test_onestep_cases("");
+      "chain_suite": test_chain_cases();
       "onestep": test_onestep_cases("onestep_relay");
       default:
         if (one_step) test_onestep_cases(test);
