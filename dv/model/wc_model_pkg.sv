@@ -368,6 +368,15 @@ package wc_model_pkg;
           a = b;
           b = swap;
         end
+        // A rate beyond 2^-10 of one is invalid (a neighbor that reloaded its clock, say), and
+        // the rate published before it stays in use
+        if ((a < -2147483648.0 || b > 2147483647.0) && j == k - 1) begin
+          real m_lo, m_hi;
+          if (k == 0 || !exchange_terms(inst, port, k - 1, m_lo, m_hi, a, b)) begin
+            a = 0.0;
+            b = 0.0;
+          end
+        end else if (a < -2147483648.0 || b > 2147483647.0) continue;
         if (j == k - 1 || a < rate_lo) rate_lo = a;
         if (j == k - 1 || b > rate_hi) rate_hi = b;
         if (exchanges[inst][port][j].first) break;
@@ -434,6 +443,8 @@ package wc_model_pkg;
       if (dir == DIR_TX && f.error && !exempt)
         fail($sformatf("inst %0d port %0d sent a frame of %0d bytes with an error symbol, SFD at %0.1f ns, EtherType %04h",
                        inst, port, f.data.size(), f.t_pin, f.data.size() >= 14 ? get_be(f.data, 12, 2) : 0));
+      // Frames the engine does not take need no FCS check on the receive side
+      if (dir == DIR_RX && (f.data.size() < 14 || get_be(f.data, 12, 2) != ETHERTYPE_PTP)) return;
       if (!fcs_ok(f.data)) begin
         if (dir == DIR_TX && !exempt) fail($sformatf("inst %0d port %0d sent a frame with a bad FCS (%0d bytes)", inst, port, f.data.size()));
         return;

@@ -43,12 +43,23 @@ package wc_tb_pkg;
   localparam int FLAG_TWO_STEP = 'h0200;
 
   // CRC-32 of IEEE 802.3, reflected
+  // One table lookup a byte, since every background frame at every monitor is checked
+  bit [31:0] crc_table[256];
+  bit crc_table_ready = 0;
+
+  function automatic void fill_crc_table();
+    for (int n = 0; n < 256; n++) begin
+      bit [31:0] value = 32'(n);
+      for (int b = 0; b < 8; b++) value = value[0] ? (value >> 1) ^ 32'hEDB8_8320 : value >> 1;
+      crc_table[n] = value;
+    end
+    crc_table_ready = 1;
+  endfunction
+
   function automatic bit [31:0] crc32(const ref bytes_t data, input int first, input int last);
     bit [31:0] crc = 32'hFFFF_FFFF;
-    for (int i = first; i < last; i++) begin
-      crc ^= {24'd0, data[i]};
-      for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
-    end
+    if (!crc_table_ready) fill_crc_table();
+    for (int i = first; i < last; i++) crc = (crc >> 8) ^ crc_table[crc[7:0] ^ data[i]];
     return ~crc;
   endfunction
 
@@ -251,6 +262,33 @@ package wc_tb_pkg;
       put_be(fr, 68, 4, f.rate_offset);
     end
     while (fr.size() < 60) fr.push_back(8'h00);
+    append_fcs(fr);
+    return fr;
+  endfunction
+
+  // Signaling with the gPTP-capable TLV (IEEE 802.1AS-2020 10.6.4.4), which a neighbor must send
+  // before a domain other than number 0 runs on its link. The target is every port.
+  function automatic bytes_t gptp_capable_frame(bit [63:0] src_clock, int src_port, int domain,
+                                                int seq, bit [47:0] src_mac);
+    ptp_fields f = new();
+    bytes_t fr;
+    f.msg_type = T_SIGNALING;
+    f.domain = domain;
+    f.src_clock = src_clock;
+    f.src_port = src_port;
+    f.seq = seq;
+    f.log_interval = 8'h7F;
+    f.length_override = 60;
+    fr = build_frame(f, src_mac);
+    for (int i = 0; i < 4; i++) void'(fr.pop_back());
+    for (int i = 0; i < 10; i++) fr[48+i] = 8'hFF;
+    put_be(fr, 58, 2, 'h8000);
+    put_be(fr, 60, 2, 12);
+    put_be(fr, 62, 3, 'h0080C2);
+    put_be(fr, 65, 3, 4);
+    fr[68] = 8'h00;
+    fr[69] = 8'h00;
+    put_be(fr, 70, 4, 0);
     append_fcs(fr);
     return fr;
   endfunction

@@ -45,6 +45,7 @@ module tb_wc_chain;
   bit partner_background[2][NP];
   bit partners_ready = 0;
   event burst;
+  event signal_capable;
 
   logic [1:0][9:0] h_tx_clk, h_rx_clk;
   logic [1:0][9:0][63:0] h_txd, h_rxd;
@@ -123,6 +124,14 @@ module tb_wc_chain;
           node.phy.background = partner_background[i][p];
         end
         always @(burst) if (i == 0) fork node.request(); join_none
+        // Every partner is gPTP-capable in domains 1 to 3 once told so
+        always @(signal_capable)
+          fork
+            for (int d = 1; d < 4; d++) begin
+              real launch;
+              node.transmit(gptp_capable_frame(node.clock_id, node.port_number, d, d, node.mac), launch);
+            end
+          join_none
         final
           $display("[partner %0d.%0d] Pdelay_Req sent %0d, exchanges %0d, requests answered %0d, link delay %0.2f ns",
                    i, p, node.pdelay_seq, node.pdelay_exchanges, node.requests_answered, node.last_link_delay);
@@ -139,13 +148,11 @@ module tb_wc_chain;
     end
   end
 
-  // Main clock cycles are counted for the watchdog
-  longint cycles = 0;
+  // Watchdog in nominal 450 MHz core cycles, checked every microsecond rather than every edge
   longint cycle_limit = 4_000_000;
-  always @(posedge a.core_clk) begin
-    cycles++;
-    if (cycles > cycle_limit) $fatal(1, "watchdog: %0d core cycles without an end", cycles);
-  end
+  always #1us
+    if ($realtime * 0.45 > real'(cycle_limit))
+      $fatal(1, "watchdog: %0d core cycles without an end", longint'($realtime * 0.45));
 
   task automatic check(bit ok, string text);
     checks++;
@@ -676,8 +683,8 @@ module tb_wc_chain;
     return m != null && m.msg_type == T_SYNC;
   endfunction
 
-  task automatic open_dump(string name);
-    dump_path = $sformatf("%s/frames_%0d_%s.txt", dump_dir, case_serial, name);
+  task automatic open_dump();
+    dump_path = $sformatf("%s/frames_%0d.txt", dump_dir, case_serial);
     sb.dump_fd = $fopen(dump_path, "w");
     if (sb.dump_fd == 0) $fatal(1, "cannot open %s", dump_path);
     dump_count_at_open = sb.dump_count;
@@ -687,6 +694,7 @@ module tb_wc_chain;
     case_name = name;
     case_reason = "";
     sb.first_error = "";
+    sb.error_prints = 0;
     case_failures_at = failures;
     case_errors_at = sb.errors;
     case_relays_at = sb.relay_checked;
@@ -709,13 +717,14 @@ module tb_wc_chain;
     close_dump();
     case_verdict();
     case_serial++;
-    open_dump("between");
+    open_dump();
   endtask
 
   task automatic case_verdict();
     int count = failures - case_failures_at + sb.errors - case_errors_at;
     string reason = case_reason != "" ? case_reason : sb.first_error;
     in_case = 0;
+    void'($system("ps -o times= -p $PPID | awk '{ print \"[tb] simulator CPU seconds so far: \" $1 }'"));
     if (count == 0) $display("CASE PASS %s", case_name);
     else begin
       cases_failed++;
@@ -755,7 +764,7 @@ module tb_wc_chain;
       close_dump();
       case_verdict();
       case_serial++;
-      open_dump("between");
+      open_dump();
       sb.relay_check_from = $realtime;
     end
   endtask
@@ -769,6 +778,18 @@ module tb_wc_chain;
     status = $system($sformatf("python3 dv/model/check_pcap.py %s", dump_path));
     check(status == 0, $sformatf("pcap check of %s failed", dump_path));
   endtask
+
+  // +cases=a,b,c picks cases of a suite; without it every case runs
+  string wanted_cases = "";
+
+  function automatic bit wanted(string name);
+    string list = {",", wanted_cases, ","};
+    string key = {",", name, ","};
+    if (wanted_cases == "") return 1;
+    for (int k = 0; k + key.len() <= list.len(); k++)
+      if (list.substr(k, k + key.len() - 1) == key) return 1;
+    return 0;
+  endfunction
 
   // A condition a case waits for did not come: the case ends at once with its reason
   task automatic give_up(string text);
@@ -849,8 +870,15 @@ module tb_wc_chain;
       a.set_roles(d, 10'h3FF & ~(10'h001 << d), 10'h001 << d);
       b.set_roles(d, 10'h2FF, 10'h100);
     end
+    // A and B tell each other on port 8 within 1 ms that they are gPTP-capable in domains 1 to 3
+    for (int d = 1; d < 4; d++) begin
+      a.write_reg(16'h040C + 16'(16 * (4 * CHAIN_PORT + d)), 32'hF6);
+      b.write_reg(16'h040C + 16'(16 * (4 * CHAIN_PORT + d)), 32'hF6);
+    end
     a.enable(10'h3FF, 4'hF, 4'hF);
     b.enable(10'h3FF, 4'hF, 4'hF);
+    #5us;
+    ->signal_capable;
     net[0].port[1].partner.node.sync_domain = 1;
     net[0].port[2].partner.node.sync_domain = 2;
     net[0].port[3].partner.node.sync_domain = 3;
@@ -983,13 +1011,16 @@ module tb_wc_chain;
     int count = scaled(3, 6);
     sb.check_latency = 1;
     for (int k = 0; k < count; k++) begin
-      real end_in, last_out = 0.0;
+      real end_in, last_out = 0.0, first_out = 1.0e30;
       gm_sync_received(end_in);
       #5us;
       for (int p = 1; p < NP; p++) begin
         check(sync_tlast[0][p] > end_in, $sformatf("no Sync tlast on A's port %0d after the Sync in", p));
         if (sync_tlast[0][p] > last_out) last_out = sync_tlast[0][p];
+        if (sync_tlast[0][p] < first_out) first_out = sync_tlast[0][p];
       end
+      $display("[tb] Sync in ended at %0.1f ns, tlast of the nine Syncs out %0.1f to %0.1f ns later", end_in,
+               first_out - end_in, last_out - end_in);
       // The monitor sees the end of the frame one line clock after its last FCS byte
       if (last_out - (end_in - 8.0) > worst_share) worst_share = last_out - (end_in - 8.0);
       #20us;
@@ -1024,6 +1055,15 @@ module tb_wc_chain;
   task automatic onestep_domains();
     int count = scaled(3, 6);
     int one_step_before = one_step_total(0);
+    // Effective roles of A first: every neighbor has said it is gPTP-capable in each domain
+    for (int d = 0; d < 4; d++) begin
+      logic [31:0] value, expected = '0;
+      for (int p = 0; p < NP; p++)
+        expected[2*p+:2] = p == d ? wc_pkg::ROLE_SLAVE : wc_pkg::ROLE_MASTER;
+      a.read_reg(16'h0088 + 16'(4 * d), value);
+      check(value[2*NP-1:0] == expected[2*NP-1:0],
+            $sformatf("ROLE_D%0d of A is %05h, expected %05h", d, value[2*NP-1:0], expected[2*NP-1:0]));
+    end
     for (int k = 0; k < count; k++) begin
       fork
         partner_sync(0);
@@ -1118,6 +1158,12 @@ module tb_wc_chain;
   // Ports of A cut by the cases below until the recovery case
   bit [NP-1:0] cut_a = '0;
 
+  // A port stays excluded from its first cut on, whatever cuts follow
+  task automatic cut_exclude(int inst, int p, real from);
+    if (sb.excluded_until[inst][p] >= 1.0e29 && sb.excluded_from[inst][p] <= from) return;
+    sb.exclude(inst, p, from, 1.0e30);
+  endtask
+
   task automatic wait_until(real t);
     if (t > $realtime) #(t - $realtime);
   endtask
@@ -1128,7 +1174,7 @@ module tb_wc_chain;
     real start = $realtime, end_in;
     gm_sync_received(end_in);
     wait_until(end_in + after_end_ns);
-    sb.exclude(0, p, start, 1.0e30);
+    cut_exclude(0, p, start);
     cut_a[p] = 1;
     case (how)
       0: set_cable(0, p, 0);
@@ -1153,7 +1199,7 @@ module tb_wc_chain;
     `GM.send_sync();
     wait_tx_sync(3);
     start = $realtime;
-    sb.exclude(0, 3, start - 2000.0, 1.0e30);
+    cut_exclude(0, 3, start - 2000.0);
     cut_a[3] = 1;
     set_cable(0, 3, 0);
     #40us;
@@ -1173,7 +1219,7 @@ module tb_wc_chain;
       `GM.send_sync();
       wait_tx_sync(p);
       start = $realtime;
-      sb.exclude(0, p, start - 2000.0, 1.0e30);
+      cut_exclude(0, p, start - 2000.0);
       cut_a[p] = 1;
       a.hold_port_reset(p, 0, 1);
       sb.link_down(0, p);
@@ -1202,7 +1248,7 @@ module tb_wc_chain;
         @(posedge a.core_clk);
       if ($realtime >= limit) give_up($sformatf("no Sync reached port %0d of instance %0d within 20 us", p, inst));
       start = $realtime;
-      for (int q = 0; q < NP; q++) sb.exclude(inst, q, start - 2000.0, 1.0e30);
+      for (int q = 0; q < NP; q++) cut_exclude(inst, q, start - 2000.0);
       if (inst == 1) b.hold_port_reset(p, 1, 1);
       else a.hold_port_reset(p, 1, 1);
       sb.link_down(inst, p);
@@ -1403,7 +1449,7 @@ module tb_wc_chain;
     bring_up(30.0, -30.0, 0);
     start_syncs();
     case_verdict();
-    foreach (names[k]) run_case(names[k], 4.0e6);
+    foreach (names[k]) if (wanted(names[k])) run_case(names[k], 4.0e6);
     closing("chain_closing");
   endtask
 
@@ -1457,12 +1503,10 @@ module tb_wc_chain;
                         "onestep_link_down", "onestep_reset_tx", "onestep_reset_rx",
                         "onestep_recovery", "onestep_core_reset"};
     int budgets[$] = '{1500, 800, 600, 400, 600, 600, 800, 800, 800, 500, 500, 500, 600, 2500, 3000};
-    if (only == "onestep_rollover") begin
-      lead_a = 800_000;
-      lead_b = 950_000;
-    end else if (only == "") begin
-      lead_a = 800_000;
-      lead_b = 950_000;
+    // Second boundaries of A and then B soon after calibration, for the rollover case
+    if (only == "" || only == "onestep_rollover") begin
+      lead_a = 650_000;
+      lead_b = 800_000;
     end
     cycle_limit = 60_000_000;
     case_begin("onestep_bring_up");
@@ -1470,6 +1514,7 @@ module tb_wc_chain;
     start_syncs();
     case_verdict();
     foreach (names[k]) begin
+      if (!wanted(names[k])) continue;
       if (only != "" && names[k] != only
           && !(names[k] == "onestep_recovery" && only inside {"onestep_link_down", "onestep_reset_tx", "onestep_reset_rx"}))
         continue;
@@ -1480,6 +1525,7 @@ module tb_wc_chain;
 
   initial begin
     void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("cases=%s", wanted_cases));
     long_form = $test$plusargs("long");
     one_step = test.substr(0, 6) == "onestep";
     // mkdir is atomic, so runs of the same test in parallel each get a folder of their own
