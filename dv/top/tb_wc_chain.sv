@@ -1216,16 +1216,21 @@ module tb_wc_chain;
       int p = cut_ports[k];
       int count, later_bad;
       bit first_bad;
+      // The Sync's SFD is 41 bytes back, and the frame before it started at least 84 bytes
+      // before that, so the window below holds the cut Sync as its first frame
+      real sync_start;
       `GM.send_sync();
       wait_tx_sync(p);
       start = $realtime;
+      sync_start = start - (p >= 8 ? 80.0 : 500.0);
       cut_exclude(0, p, start - 2000.0);
       cut_a[p] = 1;
       a.hold_port_reset(p, 0, 1);
       sb.link_down(0, p);
       #3us;
-      a.tx_frames_after(p, start - 2000.0, count, first_bad, later_bad);
-      check(count >= 1 && first_bad, $sformatf("one-step Sync on port %0d cut by its transmit reset left unmarked", p));
+      a.tx_frames_after(p, sync_start, count, first_bad, later_bad);
+      check(count >= 1 && first_bad, $sformatf("one-step Sync on port %0d cut by its transmit reset left unmarked (%0d frames from %0.1f ns)",
+                                               p, count, sync_start));
       a.hold_port_reset(p, 0, 0);
       #30us;
     end
