@@ -97,9 +97,12 @@ module wc_msg_pending
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pending_at(input logic [PORT_W-1:0] port, input rec_idx_t index);
     /* verilator lint_on UNUSEDSIGNAL */
-    logic value;
+    logic [NUM_REC-1:0] row;
+    logic               value;
+    row   = '0;
     value = 1'b0;
-    for (int p = 0; p < NP; p++) if (32'(port) == p) value = pending[p][index];
+    for (int p = 0; p < NP; p++) row = row | (pending[p] & {NUM_REC{32'(port) == p}});
+    for (int r = 0; r < NUM_REC; r++) value = value | (row[r] && 32'(index) == r);
     return value;
   endfunction
 
@@ -107,7 +110,7 @@ module wc_msg_pending
   function automatic logic bit_at(input logic [NP-1:0] vector, input logic [PORT_W-1:0] port);
     logic value;
     value = 1'b0;
-    for (int p = 0; p < NP; p++) if (32'(port) == p) value = vector[p];
+    for (int p = 0; p < NP; p++) value = value | (vector[p] && 32'(port) == p);
     return value;
   endfunction
 
@@ -146,6 +149,7 @@ module wc_msg_pending
   logic                  sync_conflict;
   logic                  sync_write;
   logic                  sync_ref_room;
+  logic                  sync_reason_room;
   logic                  sync_accept;
   logic                  sync_discard;
   logic                  sync_one_step;
@@ -179,19 +183,24 @@ module wc_msg_pending
         !(sync_is_fup && sync_port_ok) && !req_evt_valid[SRC_SYNC];
     // a ref_id of another domain still waiting for its write holds a request
     sync_ref_room = sync_tx.cancel || !sync_ref_valid || sync_ref_domain == sync_tx.domain;
+    sync_reason_room = sync_evt_valid == '0 || sync_evt_cancel == sync_tx.cancel;
     // A one-step Sync is applied when its loads start, which waits while a
-    // Sync of its domain is picked or being built, so that each sequenceId
-    // read for a slot is the one its frame is built with
-    sync_domain_busy = (flag_pick && pick_job.kind == TXK_SYNC && pick_job.domain == sync_tx.domain) ||
-        (job_valid && job.kind == TXK_SYNC && job.domain == sync_tx.domain) ||
-        (build_active && build_job.kind == TXK_SYNC && build_job.domain == sync_tx.domain);
+    // Sync of its domain for a port of its mask waits for the builder or is
+    // being built, so that each sequenceId read for a slot is the one its
+    // frame is built with. Such Syncs are not picked while it waits (see the
+    // scheduler).
+    sync_domain_busy =
+        (job_valid && job.kind == TXK_SYNC && job.domain == sync_tx.domain &&
+         bit_at(NP'(sync_tx.port_mask), job.port)) ||
+        (build_active && build_job.kind == TXK_SYNC && build_job.domain == sync_tx.domain &&
+         bit_at(NP'(sync_tx.port_mask), build_job.port));
     os_start_ok = sync_tx_valid && init_done && sync_one_step &&
-        (sync_event & sync_evt_valid) == '0 && sync_ref_room && !sync_domain_busy;
+        (sync_event & sync_evt_valid) == '0 && sync_reason_room && sync_ref_room && !sync_domain_busy;
     if (sync_one_step) begin
       sync_accept = os_take;
     end else if (sync_is_sync) begin
       sync_accept = sync_tx_valid && init_done && (sync_event & sync_evt_valid) == '0 &&
-          sync_ref_room;
+          sync_reason_room && sync_ref_room;
     end else if (sync_is_fup && sync_port_ok) begin
       sync_accept = sync_write && ram_grant && !pdelay_hold;
     end else begin
@@ -353,6 +362,12 @@ module wc_msg_pending
   always_comb begin
     for (int p = 0; p < NP; p++) begin
       candidate[p] = pending[p] & record_free[p];
+      // Syncs of a one-step request's domain wait on the ports of its mask,
+      // but for a one-step Sync whose slot has answered
+      if (sync_tx_valid && sync_one_step && sync_tx.port_mask[p] &&
+          !(os_one_step[p] && os_one_step_domain[p] == sync_tx.domain)) begin
+        candidate[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(sync_tx.domain)] = 1'b0;
+      end
       eligible[p] = port_up[p] && slot_free[p] && candidate[p] != '0 &&
           !(bmca_wait && 32'(bmca_port) == p);
       choice[p] = SERVICE_ORDER[0];
@@ -362,17 +377,17 @@ module wc_msg_pending
     end
     {pick_port_found, pick_port} = round_robin(MAX_PORTS'(eligible), sched_next, NP);
     // The picked port's choice, selected over the ports
-    pick_choice = SERVICE_ORDER[0];
+    pick_choice = '0;
     pick_free_slot = 1'b0;
     pick_one_step = 1'b0;
     for (int p = 0; p < NP; p++) begin
-      if (32'(pick_port) == p) begin
-        pick_choice = choice[p];
-        pick_free_slot = free_slot[p];
-        // a Sync whose slot answered is built one-step
-        pick_one_step = os_one_step[p] && choice[p] < rec_idx_t'(REC_FUP) &&
-            os_one_step_domain[p] == rec_domain(choice[p]);
-      end
+      logic here;
+      here = 32'(pick_port) == p;
+      pick_choice = pick_choice | (choice[p] & {REC_W{here}});
+      pick_free_slot = pick_free_slot | (free_slot[p] && here);
+      // a Sync whose slot answered is built one-step
+      pick_one_step = pick_one_step | (here && os_one_step[p] && choice[p] < rec_idx_t'(REC_FUP) &&
+                                       os_one_step_domain[p] == rec_domain(choice[p]));
     end
     bmca_pick = (!job_valid || job_ready) && bmca_wait && (!pick_port_found || bmca_turn);
     flag_pick = pick_port_found && (!job_valid || job_ready) && !bmca_pick;
@@ -462,12 +477,14 @@ module wc_msg_pending
   end
 
   // Counter events; a Sync discard keeps only its reason
-  logic [NP-1:0] sync_evt_cancel;
+  // One reason for every held Sync discard; a request of the other reason
+  // waits until they are all counted
+  logic sync_evt_cancel;
 
   always_comb begin
     for (int p = 0; p < NP; p++) begin
       sync_evt[p] =
-          discard(PORT_W'(p), TXK_SYNC, sync_evt_cancel[p] ? RSN_SYNC_TIMEOUT : RSN_REPLACED);
+          discard(PORT_W'(p), TXK_SYNC, sync_evt_cancel ? RSN_SYNC_TIMEOUT : RSN_REPLACED);
     end
   end
 
@@ -481,7 +498,7 @@ module wc_msg_pending
       for (int p = 0; p < NP; p++) begin
         if (sync_apply && sync_event[p]) begin
           sync_evt_valid[p]  <= 1'b1;
-          sync_evt_cancel[p] <= sync_tx.cancel;
+          sync_evt_cancel <= sync_tx.cancel;
         end else if (sync_evt_ack[p]) begin
           sync_evt_valid[p] <= 1'b0;
         end
@@ -541,6 +558,17 @@ module wc_msg_pending
       bmca_tx_valid && !bmca_tx_ready |=> bmca_tx_valid && $stable(
       bmca_tx
   ));
+
+  a_pick_port_index :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> 32'(pick_job.port) < NP);
+
+  a_job_port_index :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> 32'(job.port) < NP);
+
+  a_request_port_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sync_tx_valid |-> 32'(sync_port) < NP) and (pdelay_tx_valid |-> 32'(pdelay_port) < NP) and
+      (bmca_tx_valid |-> 32'(bmca_port) < NP));
 
   a_bmca_done_picked :
   assert property (@(posedge clk) disable iff (!rst_n) bmca_done |-> bmca_picked);

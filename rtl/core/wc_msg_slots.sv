@@ -28,6 +28,7 @@ module wc_msg_slots
     input  wc_regs_t                              regs,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [      NP-1:0]               port_up,
+    input  wc_role_vec_t                          port_role,
     input  logic     [ COUNT_W-1:0]               count,
     // The held one-step Sync request
     input  logic                                  sync_tx_valid,
@@ -115,21 +116,27 @@ module wc_msg_slots
   logic [COUNT_W-1:0] lead;
   logic                 too_late;
   logic [NP-1:0]        eligible;
-  logic                 given_up_time;
+  logic                 holding;
 
   assign one_step_request = sync_tx_valid && sync_tx.kind == TXK_SYNC && !sync_tx.cancel &&
       body.one_step;
   assign lead = body.ref_count - count;
   assign too_late = lead < ONE_STEP_MIN_LEAD || lead[COUNT_W-1];
-  // The count is ONE_STEP_GIVE_UP or more past ref_count
-  assign given_up_time = !lead[COUNT_W-1] ? 1'b0 : (COUNT_W'(0) - lead) >= ONE_STEP_GIVE_UP;
+  // A load whose port goes down is given up at once, but the request is
+  // then held until a shim whose transmit half is up would have answered,
+  // so no handshake is left running on data that changes at the take
+  logic [LOAD_AGE_W-1:0] load_age;
+  logic                  loads_starting;
+  logic                  gave_up;
+  assign holding = gave_up;
 
   always_comb begin
-    loading = 1'b0;
+    loading = holding;
     for (int p = 0; p < NP; p++) begin
       if (state[p] inside {OS_READ, OS_ISSUED, OS_WAIT, OS_LOAD}) loading = 1'b1;
       eligible[p] = sync_tx.port_mask[p] && port_up[p] && regs.one_step_enable[p] &&
-          !slot_busy[p] && state[p] inside {OS_IDLE, OS_SENT} && !too_late;
+          port_role[sync_tx.domain][p] == ROLE_MASTER && !slot_busy[p] &&
+          state[p] == OS_IDLE && !too_late;
     end
   end
 
@@ -137,34 +144,35 @@ module wc_msg_slots
   assign start_load = start ? eligible : '0;
   assign load_domain = sync_tx.domain;
 
-  // sequenceId reads, lowest port first, one in flight
+  // sequenceId reads, lowest port first, one a cycle. Read data comes in the
+  // cycle after the grant, so the one port in OS_ISSUED owns it.
   logic              read_want;
   logic [PORT_W-1:0] read_port;
-  logic              read_busy;
 
   always_comb begin
     read_want = 1'b0;
     read_port = '0;
-    read_busy = 1'b0;
     for (int p = NP - 1; p >= 0; p--) begin
       if (state[p] == OS_READ) begin
         read_want = 1'b1;
         read_port = PORT_W'(p);
       end
-      if (state[p] == OS_ISSUED) read_busy = 1'b1;
     end
     ram_op = '0;
-    ram_op.valid = read_want && !read_busy;
+    ram_op.valid = read_want;
     ram_op.addr = ctx_pd_addr(read_port, load_domain, 2'(PD_TX));
   end
 
-  // Every load starts in the cycle after the last read returns
+  // Every load starts in the cycle after the last read data arrives
   logic all_read;
   always_comb begin
     all_read = 1'b1;
+    loads_starting = 1'b0;
     for (int p = 0; p < NP; p++) begin
-      if (state[p] inside {OS_READ, OS_ISSUED}) all_read = 1'b0;
+      if (state[p] == OS_READ || (state[p] == OS_ISSUED && !ram_rsp_valid)) all_read = 1'b0;
+      if (state[p] inside {OS_ISSUED, OS_WAIT}) loads_starting = 1'b1;
     end
+    loads_starting = loads_starting && all_read;
   end
 
   // Loads answered or given up, and the request taken once none is left
@@ -176,12 +184,13 @@ module wc_msg_slots
       take = 1'b1;
       for (int p = 0; p < NP; p++) begin
         answered[p] = state[p] == OS_LOAD && slot_ready[p];
-        given_up[p] = state[p] == OS_LOAD && !slot_ready[p] && !port_up[p] && given_up_time;
+        given_up[p] = state[p] == OS_LOAD && !slot_ready[p] && !port_up[p];
         if (state[p] inside {OS_READ, OS_ISSUED, OS_WAIT} ||
             (state[p] == OS_LOAD && !answered[p] && !given_up[p])) begin
           take = 1'b0;
         end
       end
+      if ((holding && load_age != '1) || given_up != '0) take = 1'b0;
     end else begin
       answered = '0;
       given_up = '0;
@@ -222,9 +231,11 @@ module wc_msg_slots
         // a load whose port went down is cleared after its answer or give-up,
         // behind the load in the shim
         OS_LOAD: clear[p] = (answered[p] && !port_up[p]) || given_up[p];
-        // withdrawn or replaced by a Sync request, or the port went down
+        // withdrawn or replaced by a Sync request, the port left the master
+        // role, or it went down; a Sync left pending is then sent two-step
         OS_FLAG:
-        clear[p] = !port_up[p] || (req_valid && req_ports[p] && req_domain == domain[p]);
+        clear[p] = !port_up[p] || (req_valid && req_ports[p] && req_domain == domain[p]) ||
+            port_role[domain[p]][p] != ROLE_MASTER;
         // abandoned by the builder, built two-step after all, or the port went down
         OS_BUILD:
         clear[p] = !port_up[p] ||
@@ -234,6 +245,18 @@ module wc_msg_slots
         default: clear[p] = 1'b0;
       endcase
       slot_clear[p] = clear[p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_age <= '0;
+      gave_up  <= 1'b0;
+    end else begin
+      if (loads_starting) load_age <= '0;
+      else if (load_age != '1) load_age <= load_age + 1'b1;
+      if (given_up != '0) gave_up <= 1'b1;
+      else if (take) gave_up <= 1'b0;
     end
   end
 
@@ -250,23 +273,24 @@ module wc_msg_slots
       /* verilator lint_on UNUSEDSIGNAL */
         tag = wc_tag_t'(cpl_tag[p]);
         unique case (state[p])
-          OS_IDLE, OS_SENT: begin
+          OS_IDLE: begin
             if (start_load[p]) begin
               state[p]  <= OS_READ;
               domain[p] <= load_domain;
-            end else if (state[p] == OS_SENT) begin
-              // its report, a completion or a clear ends it
-              if (clear[p] || (cpl_valid[p] && tag.kind == TXK_SYNC && tag.domain == domain[p]) ||
-                  (sync_rpt_valid && sync_rpt_ready && 32'(rpt.port) == p &&
-                   rpt.kind == TXK_SYNC && rpt.domain == domain[p])) begin
-                state[p] <= OS_IDLE;
-              end
+            end
+          end
+          // its report, a completion or a clear ends it
+          OS_SENT: begin
+            if (clear[p] || (cpl_valid[p] && tag.kind == TXK_SYNC && tag.domain == domain[p]) ||
+                (sync_rpt_valid && sync_rpt_ready && 32'(rpt.port) == p &&
+                 rpt.kind == TXK_SYNC && rpt.domain == domain[p])) begin
+              state[p] <= OS_IDLE;
             end
           end
           OS_READ: if (ram_grant && 32'(read_port) == p) state[p] <= OS_ISSUED;
           OS_ISSUED: begin
             if (ram_rsp_valid) begin
-              state[p] <= OS_WAIT;
+              state[p] <= all_read ? OS_LOAD : OS_WAIT;
               sequence_id[p] <= ram_rdata[PD_SYNC_SEQ+:16];
             end
           end
@@ -327,9 +351,10 @@ module wc_msg_slots
     assert property (@(posedge clk) disable iff (!rst_n)
         state[p] == OS_LOAD && !slot_ready[p] |=> $stable(slot[p]) || state[p] != OS_LOAD);
 
+    // a given-up load may still be answered, while the port is down
     a_answer_in_load :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slot_ready[p] |-> state[p] == OS_LOAD);
+        slot_ready[p] |-> state[p] == OS_LOAD || !port_up[p] || $past(!port_up[p]) || gave_up);
   end
 `endif
 
