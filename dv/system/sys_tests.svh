@@ -89,6 +89,12 @@ function automatic logic [31:0] written_value(input int index, input logic [31:0
                                               input logic [31:0] data, input logic [3:0] strb);
   if (reg_access[index] != RW) return old;
   if (reg_window[index]) return strb[0] ? data & reg_mask[index] : old;
+  // EGRESS_LATENCY of a port with its ONE_STEP_ENABLE bit set keeps its value
+  if (reg_addr[index] >= 16'h0104 && reg_addr[index] < 16'h0104 + 16'h0140 &&
+      reg_addr[index][4:0] == 5'h04 &&
+      reg_model[reg_index(16'h0064)][(reg_addr[index] - 16'h0104) >> 5]) begin
+    return old;
+  end
   return ((old & ~strobe_mask(strb)) | (data & strobe_mask(strb))) & reg_mask[index];
 endfunction
 
@@ -171,8 +177,8 @@ task automatic test_regs();
   for (int i = 0; i < reg_addr.size(); i++) begin
     if (reg_access[i] != RW) continue;
     reg_write(reg_addr[i], 32'hFFFF_FFFF);
-    reg_model[i] = reg_mask[i];
-    reg_expect(reg_addr[i], reg_mask[i], {reg_name[i], " written with all ones"});
+    reg_model[i] = written_value(i, reg_model[i], 32'hFFFF_FFFF, 4'hF);
+    reg_expect(reg_addr[i], reg_model[i], {reg_name[i], " written with all ones"});
   end
   sweep_registers("all ones");
 
