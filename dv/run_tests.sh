@@ -1,6 +1,9 @@
 #!/usr/bin/env bash
-# Runs the test list in parallel and prints one closing tally line.
-# A test passes when the simulator exits 0 and the log holds "TEST PASSED".
+# Runs the test list in parallel and prints one closing tally.
+# A run passes when the simulator exits 0 and the log holds "TEST PASSED". A run that makes
+# the checks of several tests prints a line "CASE PASS name" or "CASE FAIL name reason" for
+# each, and each case is an entry of its own in the tally. The list may declare the cases a
+# run must print (cases=a,b,c); a declared case with no line in the log has failed.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -14,8 +17,15 @@ run_start=$SECONDS
 
 run_one() {
   local name=$1 filelist=$2 top=$3 seed=$4; shift 4
-  local log="$build/$name.s$seed.log" start=$SECONDS status=FAIL cpu
-  tools/sim_run.sh "$filelist" "$top" "$seed" "$log" "$@" && grep -q "TEST PASSED" "$log" && status=PASS
+  local log="$build/$name.s$seed.log" start=$SECONDS status=FAIL cpu word case reason
+  local args=() declared=() seen=()
+  for word in "$@"; do
+    case "$word" in
+      cases=*) IFS=, read -r -a declared <<<"${word#cases=}" ;;
+      *) args+=("$word") ;;
+    esac
+  done
+  tools/sim_run.sh "$filelist" "$top" "$seed" "$log" "${args[@]}" && grep -q "TEST PASSED" "$log" && status=PASS
   # CPU seconds of the simulation, which a loaded machine changes far less than wall time
   times >"$log.times"
   cpu=$(awk 'NR == 2 { split($1, u, "m"); split($2, s, "m"); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' "$log.times")
@@ -24,6 +34,20 @@ run_one() {
   else
     echo "FAIL $name seed=$seed time=$((SECONDS - start))s cpu=${cpu}s log=$log"
   fi
+
+  # Cases: the CPU seconds stay on the run's own line
+  while read -r word verdict case reason; do
+    seen+=("$case")
+    if [ "$verdict" = PASS ]; then
+      echo "PASS $case seed=$seed run=$name"
+    else
+      echo "FAIL $case seed=$seed run=$name log=$log reason: ${reason:-none given}"
+    fi
+  done < <(grep -E '^CASE (PASS|FAIL) ' "$log" 2>/dev/null)
+  for case in "${declared[@]}"; do
+    [[ " ${seen[*]} " == *" $case "* ]] && continue
+    echo "FAIL $case seed=$seed run=$name log=$log reason: the run ended before this case gave its verdict"
+  done
 }
 export -f run_one
 export build
@@ -43,11 +67,15 @@ cat $lists | grep -v '^\s*#' | grep -v '^\s*$' | while read -r name filelist top
   done
 done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$build/results.txt"
 
+# A failed case is a known issue when its own name or its run's name is listed
+listed() {
+  [ -f "$known" ] && grep -qE "^${1}([[:space:]]|$)" "$known"
+}
 pass=$(grep -c '^PASS' "$build/results.txt")
 fail=0; known_fail=0
-while read -r status name rest; do
+while read -r status name seed run rest; do
   [ "$status" = FAIL ] || continue
-  if [ -f "$known" ] && grep -qE "^${name}([[:space:]]|$)" "$known"; then
+  if listed "$name" || { [[ "$run" == run=* ]] && listed "${run#run=}"; }; then
     known_fail=$((known_fail + 1)); echo "known issue: $name"
   else
     fail=$((fail + 1))
@@ -55,10 +83,10 @@ while read -r status name rest; do
 done < "$build/results.txt"
 total=$((pass + fail + known_fail))
 echo "run time $((SECONDS - run_start)) s with $jobs jobs"
-# CPU seconds say more than the run time on a shared machine
-awk '{ for (i = 3; i <= NF; i++) if ($i ~ /^cpu=/) { cpu = substr($i, 5) + 0; total += cpu; if (cpu > most) { most = cpu; name = $2 " " $3 } } }
-     END { printf "CPU time %d s in all, longest run %s with %d s\n", total, name, most }' "$build/results.txt"
 [ "$total" -gt 0 ] || { echo "no test ran"; echo "0 passed, 1 failed"; exit 1; }
 echo "known issues failing: $known_fail"
 echo "$pass passed, $fail failed"
+# CPU seconds say more than the run time on a shared machine; each run's are on its own line
+awk '{ for (i = 3; i <= NF; i++) if ($i ~ /^cpu=/) { cpu = substr($i, 5) + 0; total += cpu; if (cpu > most) { most = cpu; name = $2 " " $3 } } }
+     END { printf "CPU time %d s in all, longest run %s with %d s\n", total, name, most }' "$build/results.txt"
 [ "$fail" -eq 0 ]
