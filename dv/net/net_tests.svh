@@ -101,9 +101,15 @@
   // falls silent, the other takes over after the announce receipt timeout, and domain 1
   // (external, grandmaster node 1) keeps relaying throughout.
   task automatic test_two_gm(bit lose);
-    int count_before;
     int count = syncs > 0 ? syncs : 6;
     int change_count = syncs > 0 ? 3 * syncs : 12;
+    two_gm_up(lose);
+    two_gm_relay(count, lose);
+    if (lose) gm_loss_checks(change_count);
+    finish(30);
+  endtask
+
+  task automatic two_gm_up(bit lose);
     cable_node(0, 0, 0);
     cable_node(1, 0, 1);
     cable_dut(0, 4, 1, 4);
@@ -122,13 +128,20 @@
     wait_as_capable(1, 10'h030);
     settle_model(1.5ms);
     check_roles();
+  endtask
+
+  task automatic two_gm_relay(int count, bit lose);
     fork
       gm_syncs(0, 0, count, 244us);
       if (lose) gm_syncs(1, 1, count, 244us);
     join
     #50us;
     check_relayed_model(0, count - 1);
-    if (lose) begin
+  endtask
+
+  task automatic gm_loss_checks(int change_count);
+    int count_before;
+    begin
       count_before = received[0][1][1][T_SYNC];
       for (int i = 0; i < 2; i++) reg_write(i, R_IRQ_STATUS, '1);
       node_stop[0] = 1;
@@ -176,7 +189,6 @@
         check(fup_missing == 0, $sformatf("%0d Syncs without a Follow_Up", fup_missing));
       end
     end
-    finish(30);
   endtask
 
   // Ring of three instances under one grandmaster: one port passive, nothing circulates
@@ -204,56 +216,66 @@
 
   // DR-9: a 100-entry path trace relayed through A and B, and a loop at entry 100
   task automatic test_path_trace();
-    int discards, later;
     path_up(99, 64'hAA00_00FF_FE00_0000);
+    path_trace_checks(0, 0);
+    finish(30);
+  endtask
+
+  task automatic path_trace_checks(int k, int a_port);
+    int discards, later;
+    int checked_before = announces_checked;
     #1ms;
-    check(announces_checked >= 4, $sformatf("only %0d Announces checked with 100 entries", announces_checked));
+    check(announces_checked - checked_before >= 4,
+          $sformatf("only %0d Announces checked with 100 entries", announces_checked - checked_before));
     check(last_path_length[0][4] == 101 && last_path_length[1][5] == 102,
           $sformatf("path trace leaving A with %0d entries and B with %0d, 101 and 102 expected",
                     last_path_length[0][4], last_path_length[1][5]));
 
     // Entry 100 is A itself
-    read_counter(0, counter_index(0, 2, 5), discards);
-    model.systems[NI].path_prefix[0].push_back(instance_clock(0));
+    read_counter(0, counter_index(a_port, 2, 5), discards);
+    model.systems[NI+k].path_prefix[0].push_back(instance_clock(0));
     settled_at = 1.0e30;
     check(model.settle(), "the BMCA model did not settle with the loop");
     model.print(0);
     #2ms;
     settled_at = $realtime;
     check_roles();
-    read_counter(0, counter_index(0, 2, 5), later);
-    check(later > discards, $sformatf("A counted no Announce discard on port 0 for the loop (%0d, then %0d)",
-                                      discards, later));
+    read_counter(0, counter_index(a_port, 2, 5), later);
+    check(later > discards, $sformatf("A counted no Announce discard on port %0d for the loop (%0d, then %0d)",
+                                      a_port, discards, later));
     #500us;
-    finish(30);
   endtask
 
   // DR-9 at the capacity of a bank: 127 entries reach A, which sends 128, and B has no room
   // to add itself; then 128 reach A; then a loop at entry 150 of 160, past the capacity
   task automatic test_path_capacity();
-    int discards, later;
     cycle_limit = 8_000_000;
     path_up(126, 64'hBB00_00FF_FE00_0000);
+    path_capacity_checks(0, 0);
+    finish(30);
+  endtask
+
+  task automatic path_capacity_checks(int k, int a_port);
+    int discards, later;
     #750us;
     check(last_path_length[0][4] == 128 && last_path_length[1][5] == -1,
           $sformatf("path trace leaving A with %0d entries and B with %0d, 128 and none expected",
                     last_path_length[0][4], last_path_length[1][5]));
 
-    set_node_path(0, 127, 64'hCC00_00FF_FE00_0000);
+    set_node_path(k, 127, 64'hCC00_00FF_FE00_0000);
     check_path_step("128 entries at A", 1);
     check(last_path_length[0][4] == -1 && last_path_length[1][5] == 1,
           $sformatf("path trace leaving A with %0d entries and B with %0d, none and 1 expected",
                     last_path_length[0][4], last_path_length[1][5]));
 
-    read_counter(0, counter_index(0, 2, 5), discards);
-    set_node_path(0, 159, 64'hDD00_00FF_FE00_0000);
-    model.systems[NI].path_prefix[0][149] = instance_clock(0);
+    read_counter(0, counter_index(a_port, 2, 5), discards);
+    set_node_path(k, 159, 64'hDD00_00FF_FE00_0000);
+    model.systems[NI+k].path_prefix[0][149] = instance_clock(0);
     check_path_step("a loop at entry 150 of 160", 0);
-    read_counter(0, counter_index(0, 2, 5), later);
-    check(later > discards, $sformatf("A counted no Announce discard on port 0 for the loop at entry 150 (%0d, then %0d)",
-                                      discards, later));
+    read_counter(0, counter_index(a_port, 2, 5), later);
+    check(later > discards, $sformatf("A counted no Announce discard on port %0d for the loop at entry 150 (%0d, then %0d)",
+                                      a_port, discards, later));
     check(model.systems[0].slave_port[0] == -1, "the model still has a slave port on A with the loop");
-    finish(30);
   endtask
 
   // Grandmaster node 0 on A with a path of count entries before its own, B behind A and an
@@ -464,7 +486,6 @@
   // Every instance locked, then the error of the time bus and of every edge at the pins
   // against the grandmaster's ideal time
   task automatic test_time_error(int count, real measure_ns, bit background);
-    real worst_prev = 0.0;
     second_at_us = count > 2 ? 14_000 : 3_000;
     void'($value$plusargs("second_at_us=%d", second_at_us));
     node_epoch = (3001 * NS_PER_SEC - longint'(second_at_us) * 1000) * SCALE;
@@ -472,6 +493,12 @@
     chain_up(count, background);
     for (int i = 0; i < count; i++) wait_locked(i, 4'h1, 10.0e6);
     #500us;
+    time_error_window(count, measure_ns);
+    time_error_checks(count, measure_ns);
+    finish(10);
+  endtask
+
+  task automatic time_error_window(int count, real measure_ns);
     measure_from = $realtime;
     for (int i = 0; i < count; i++) bus_sampling[i] = 1;
     while ($realtime < measure_from + measure_ns) begin
@@ -480,6 +507,10 @@
     end
     // The window runs on past the grandmaster's second, so that every instance shows its PPS edge
     if ($realtime < second_at_us * 1000.0 + 300_000.0) #(second_at_us * 1000.0 + 300_000.0 - $realtime);
+  endtask
+
+  task automatic time_error_checks(int count, real measure_ns);
+    real worst_prev = 0.0;
     report_time("time error");
     for (int i = 0; i < count; i++) begin
       real worst = worst_of(i, 0);
@@ -503,7 +534,6 @@
       check(wc_model_time_pkg::updates_checked[i] >= 4 && trim_reads[i] >= 10,
             $sformatf("instance %0d: %0d updates of the running copy and %0d trim reads checked", i,
                       wc_model_time_pkg::updates_checked[i], trim_reads[i]));
-    finish(10);
   endtask
 
   task automatic read_status(int i, output logic [31:0] value);
@@ -513,10 +543,16 @@
   // Holdover on grandmaster loss: the domains keep their rate, the pins stay on time, and
   // the first sample after the return takes them out without a step
   task automatic test_holdover();
-    logic [31:0] status, irq, steps_before, steps_after;
-    real hold_ns = window_us > 0 ? window_us * 1000.0 : 2.0e6;
     node_epoch = (3001 * NS_PER_SEC - 9_000_000) * SCALE;
     chain_up(2, 0);
+    holdover_body(window_us > 0 ? window_us * 1000.0 : 2.0e6);
+    finish(10);
+  endtask
+
+  task automatic holdover_body(real hold_ns);
+    logic [31:0] status, irq, steps_before, steps_after;
+    int bus_checked_before = model_bus_checked;
+    int bus_errors_before = model_bus_errors;
     for (int i = 0; i < 2; i++) wait_locked(i, 4'h1, 8.0e6);
     for (int i = 0; i < 2; i++) reg_write(i, R_IRQ_STATUS, '1);
     reg_read(1, S_STEP_COUNT, steps_before);
@@ -539,8 +575,9 @@
       #50us;
     end
     report_time("holdover");
-    check(model_bus_checked >= 100 && model_bus_errors == 0,
-          $sformatf("time bus against the formula: %0d samples, %0d off", model_bus_checked, model_bus_errors));
+    check(model_bus_checked - bus_checked_before >= 100 && model_bus_errors == bus_errors_before,
+          $sformatf("time bus against the formula: %0d samples, %0d off", model_bus_checked - bus_checked_before,
+                    model_bus_errors - bus_errors_before));
     for (int i = 0; i < 2; i++)
       check(stat_n[i][0][SRC_TRIG0] >= int'(hold_ns / 100_000.0) - 5 && worst_of(i, 0) <= 40.0,
             $sformatf("instance %0d in holdover: %0d edges, worst error %0.2f ns", i, stat_n[i][0][SRC_TRIG0], worst_of(i, 0)));
@@ -549,17 +586,22 @@
     for (int i = 0; i < 2; i++) wait_locked(i, 4'h1, 4.0e6);
     reg_read(1, S_STEP_COUNT, steps_after);
     check(steps_after == steps_before, $sformatf("instance 1 stepped %0d times on the return", steps_after - steps_before));
-    finish(10);
+    for (int i = 0; i < 2; i++) bus_check_always[i] = 0;
   endtask
 
   // A grandmaster jump above the step threshold: one step per instance, no edge repeated or
   // lost, lock again
   task automatic test_step();
+    node_epoch = (3001 * NS_PER_SEC - 9_000_000) * SCALE;
+    chain_up(2, 0);
+    step_body(window_us > 0 ? window_us * 1000.0 : 1.5e6);
+    finish(10);
+  endtask
+
+  task automatic step_body(real window_ns);
     logic [31:0] steps[2], later, irq;
     int step_events[2];
     int count;
-    node_epoch = (3001 * NS_PER_SEC - 9_000_000) * SCALE;
-    chain_up(2, 0);
     for (int i = 0; i < 2; i++) wait_locked(i, 4'h1, 8.0e6);
     measure_from = $realtime;
     for (int i = 0; i < 2; i++) begin
@@ -583,26 +625,29 @@
     clear_stats();
     for (int i = 0; i < 2; i++) wait_locked(i, 4'h1, 4.0e6);
     measure_from = $realtime + 200us;
-    repeat (int'((window_us > 0 ? window_us * 1000.0 : 1.5e6) / 50_000.0)) begin
+    repeat (int'(window_ns / 50_000.0)) begin
       for (int i = 0; i < 2; i++) check_trim(i);
       #50us;
     end
     report_time("after the steps");
     check(worst_of(1, 0) <= 40.0, $sformatf("worst error %0.2f ns after relock", worst_of(1, 0)));
-    finish(10);
   endtask
 
   // The rate limit: B may not follow its +/-50 ppm offset, so its rate sits at the limit and
   // it steps whenever the offset passes the threshold
   task automatic test_rate_limit();
-    logic [31:0] rate, steps, steps_before;
-    int at_limit = 0;
-    int reads = window_us > 0 ? window_us / 122 : 40;
     use_ppm_of = 1;
     ppm_of = '{0.0, 60.0, 0.0, 0.0};
     node_epoch = (3001 * NS_PER_SEC - 9_000_000) * SCALE;
     chain_up(2, 0);
     wait_locked(0, 4'h1, 8.0e6);
+    rate_limit_body(window_us > 0 ? window_us / 122 : 40);
+    finish(10);
+  endtask
+
+  task automatic rate_limit_body(int reads);
+    logic [31:0] rate, steps, steps_before;
+    int at_limit = 0;
     rate_limit = 21990232;  // 10 ppm
     step_threshold_ns = 100;
     servo_setup(1, 4'h1);
@@ -614,17 +659,16 @@
       #122us;
       reg_read(1, VCLK + 16'h28, rate);
       check($signed(rate) <= rate_limit && $signed(rate) >= -rate_limit,
-            $sformatf("instance 1 rate %0d beyond the limit %0d", $signed(rate), rate_limit));
+            $sformatf("instance 1 rate %0d beyond the limit %0d", $signed(rate), rate_limit), 1);
       if ($signed(rate) == rate_limit || $signed(rate) == -rate_limit) at_limit++;
     end
     reg_read(1, S_STEP_COUNT, steps);
-    check(at_limit >= reads / 2, $sformatf("the rate sat at the limit in only %0d of %0d reads", at_limit, reads));
+    check(at_limit >= reads / 2, $sformatf("the rate sat at the limit in only %0d of %0d reads", at_limit, reads), 1);
     // 50 ppm of drift carries the offset from the lock threshold across the step threshold
     // within 3 ms, and STEP_COUNT also holds the steps of the first lock, so only the reads count
     check(16'(steps[15:0] - steps_before[15:0]) >= 1,
           $sformatf("instance 1 took %0d steps in %0.1f ms with its rate held at the limit",
-                    16'(steps[15:0] - steps_before[15:0]), reads * 0.122));
-    finish(10);
+                    16'(steps[15:0] - steps_before[15:0]), reads * 0.122), 1);
   endtask
 
   // PPS and both triggers of all four domains, each locked to its own grandmaster on A,
@@ -661,7 +705,13 @@
       check_trim(0);
       #50us;
     end
-    // The grandmasters reach their second at second_ns of simulated time
+    pulses_first_checks(second_ns, window_ns);
+    pulses_second(window_ns, 0);
+    finish(20);
+  endtask
+
+  // The grandmasters reach their second at second_ns of simulated time
+  task automatic pulses_first_checks(real second_ns, real window_ns);
     check(measure_from < second_ns, "the domains locked after the PPS second, so no PPS edge was measured");
     if ($realtime < second_ns + 300_000.0) #(second_ns + 300_000.0 - $realtime);
     report_time("four domains");
@@ -670,6 +720,10 @@
             $sformatf("domain %0d: %0d trigger-1 edges, worst error %0.2f ns", d, stat_n[0][d][SRC_TRIG1], worst_of(0, d)));
     check(stat_n[0][0][SRC_PPS] + stat_n[0][1][SRC_PPS] + stat_n[0][2][SRC_PPS] + stat_n[0][3][SRC_PPS] == 4,
           "one PPS edge per domain at the second");
+  endtask
+
+  // Instance 0 only: the time bus through the domains, then software steps of domains 2 and 3
+  task automatic pulses_second(real window_ns, int bus_errors_before);
 
     // The time bus follows each domain in turn once it is selected
     for (int d = 1; d < 4; d++) begin
@@ -682,7 +736,8 @@
       check(value[0] && value[2:1] == d, $sformatf("TIME_STATUS %0h with domain %0d selected", value[2:0], d));
       check(model_bus_checked - checked >= 100, $sformatf("only %0d bus samples of domain %0d", model_bus_checked - checked, d));
     end
-    check(model_bus_errors == 0, $sformatf("%0d time-bus samples off the formula", model_bus_errors));
+    check(model_bus_errors == bus_errors_before,
+          $sformatf("%0d time-bus samples off the formula", model_bus_errors - bus_errors_before));
     reg_write(0, R_TIME_BUS_DOMAIN, 0);
     bus_domain[0] = 0;
 
@@ -702,7 +757,6 @@
     report_time("after the steps");
     for (int d = 0; d < 4; d++)
       check(worst_of(0, d) <= 40.0, $sformatf("domain %0d worst error %0.2f ns after the steps", d, worst_of(0, d)));
-    finish(20);
   endtask
 
   // Event capture on all four pins against the time bus, simultaneous events, overflow and
@@ -746,11 +800,16 @@
   endtask
 
   task automatic test_events();
-    logic [31:0] value, dropped, irq;
-    int count_before, count_after;
     node_epoch = (3001 * NS_PER_SEC - 9_000_000) * SCALE;
     chain_up(1, 0);
     wait_locked(0, 4'h1, 8.0e6);
+    events_body();
+    finish(20);
+  endtask
+
+  task automatic events_body();
+    logic [31:0] value, dropped, irq;
+    int count_before, count_after;
     reg_write(0, T_EVT_CTRL, 4'hF);
     reg_write(0, R_IRQ_STATUS, '1);
     for (int k = 0; k < 12; k++) begin
@@ -789,7 +848,6 @@
     reg_write(0, T_EVT_DROPPED, 0);
     reg_read(0, T_EVT_DROPPED, dropped);
     check(dropped[15:0] == 0, "EVT_DROPPED not cleared by a write");
-    finish(20);
   endtask
 
   // A locks to the grandmaster node, then becomes grandmaster of domain 0 on its last rate
@@ -798,15 +856,21 @@
   real origin_rise[NI][longint];
 
   task automatic test_origin(bit one_step);
+    node_epoch = (3001 * NS_PER_SEC - 9_000_000) * SCALE;
+    chain_up(2, 0, 1);
+    origin_body(one_step, window_us > 0 ? window_us : 2000);
+    finish(10);
+  endtask
+
+  task automatic origin_body(bit one_step, int origin_us);
     logic [31:0] steps_before, steps_after, rate;
+    int bus_checked_before = model_bus_checked;
+    int bus_errors_before = model_bus_errors;
     int matched = 0;
     int syncs_before, relayed_before, one_step_before;
     int valid_low = 0;
-    int origin_us = window_us > 0 ? window_us : 2000;
     real worst = 0.0;
     longint edge_index;
-    node_epoch = (3001 * NS_PER_SEC - 9_000_000) * SCALE;
-    chain_up(2, 0, 1);
     if (one_step) begin
       reg_write(0, R_ONE_STEP_ENABLE, 32'h002);
       reg_write(1, R_ONE_STEP_ENABLE, 32'h002);
@@ -853,15 +917,183 @@
     check(valid_low == 0, $sformatf("A's time_valid was low in %0d of %0d samples as grandmaster", valid_low, origin_us));
     reg_read(1, S_STEP_COUNT, steps_after);
     check(steps_after == steps_before, "B stepped when A became grandmaster");
-    check(model_bus_checked >= 100 && model_bus_errors == 0,
-          $sformatf("time bus of A against the formula: %0d samples, %0d off", model_bus_checked, model_bus_errors));
-    finish(10);
+    check(model_bus_checked - bus_checked_before >= 100 && model_bus_errors == bus_errors_before,
+          $sformatf("time bus of A against the formula: %0d samples, %0d off", model_bus_checked - bus_checked_before,
+                    model_bus_errors - bus_errors_before));
   endtask
 
   always @(posedge inst[0].h.trigger_out[0][0])
     if ($realtime >= measure_from) origin_rise[0][longint'($floor(gm_rel_ns($realtime) / 100_000.0 + 0.5))] = $realtime;
   always @(posedge inst[1].h.trigger_out[0][0])
     if ($realtime >= measure_from) origin_rise[1][longint'($floor(gm_rel_ns($realtime) / 100_000.0 + 0.5))] = $realtime;
+
+  // Suites ------------------------------------------------------------------------------
+
+  // Servo suite. One bring-up: grandmaster node 0 on A's port 0 and the A-B chain on domain 0,
+  // B's port 1 cabled back to A's port 5 (disabled in domain 0) so that B has a master port
+  // with a peer, and nodes 1 to 3 as the grandmasters of domains 1 to 3 on A's ports 2 to 4.
+  // The cases then run in an order in which each disturbance ends before the next case:
+  // lock2 and the first window of pulses share one window with the grandmaster's second in
+  // it, events, then the rest of pulses on A beside the rate limit on B, step, holdover,
+  // and origin last because A stays grandmaster.
+  int suite_gm_port[ND] = '{0, 2, 3, 4};
+
+  task automatic servo_up();
+    real ppm_a = 50.0 - ($urandom % 500) / 100.0;
+    cable_node(0, 0, 0);
+    cable_dut(0, 1, 1, 0);
+    cable_dut(1, 1, 0, 5);
+    for (int k = 1; k < ND; k++) cable_node(k, 0, suite_gm_port[k]);
+    set_external(0, 0, 10'h002, 10'h001);
+    set_external(1, 0, 10'h002, 10'h001);
+    for (int d = 1; d < ND; d++) set_external(0, d, 10'h000, 10'h001 << suite_gm_port[d]);
+    used_instances = 2;
+    // B runs 60 ppm off for the rate limit, as in net_rate_limit
+    fork
+      start_instance(0, ppm_a);
+      start_instance(1, -60.0);
+    join
+    $display("[tb] instance 0 at %0.2f ppm, instance 1 at -60.00 ppm", ppm_a);
+    servo_setup(0, 4'hF);
+    servo_setup(1, 4'h1);
+    pulses_setup(0, 0, 100_000.0, 10_000.0, 50_000.0, 5_000.0);
+    for (int d = 1; d < ND; d++) pulses_setup(0, d, 100_000.0, 10_000.0, 50_000.0 + 1000.0 * d, 2_000.0);
+    pulses_setup(1, 0, 100_000.0, 10_000.0, 50_000.0, 5_000.0);
+    for (int i = 0; i < 2; i++) begin
+      enable_instance(i);
+      for (int p = 0; p < NP; p++) if (cabled[i][p]) set_background(i, p, 1);
+    end
+    set_node_background(0, 1);
+    settle_model(0);
+    gm_sync_loop(0, 0);
+    for (int k = 1; k < ND; k++) gm_sync_loop(k, k, 244140.625 + 1000.0 * k);
+  endtask
+
+  task automatic suite_servo();
+    int lock2, pulses, events, rate, step, hold, origin;
+    real window_ns = window_us > 0 ? window_us * 1000.0 : 1.0e6;
+    second_at_us = 3200;
+    void'($value$plusargs("second_at_us=%d", second_at_us));
+    node_epoch = (3001 * NS_PER_SEC - longint'(second_at_us) * 1000) * SCALE;
+    cycle_limit = 14_000_000;
+
+    // Lock under background traffic, then one window for lock2 and the first half of pulses
+    lock2 = case_open("net_lock2");
+    pulses = case_open("net_pulses");
+    servo_up();
+    cpu_mark("bring-up started");
+    case_index = lock2;
+    for (int i = 0; i < 2; i++) wait_locked(i, 4'h1, 10.0e6);
+    case_index = pulses;
+    wait_locked(0, 4'hF, 8.0e6);
+    cpu_mark("locked");
+    case_index = lock2;
+    #500us;
+    time_error_window(2, window_ns);
+    time_error_checks(2, window_ns);
+    case_close(lock2, 10);
+    case_index = pulses;
+    pulses_first_checks(second_at_us * 1000.0, window_ns);
+    for (int i = 0; i < 2; i++) for (int p = 0; p < NP; p++) set_background(i, p, 0);
+    set_node_background(0, 0);
+
+    events = case_open("net_events");
+    case_index = events;
+    events_body();
+    case_close(events, 20);
+
+    // The rate limit reconfigures B alone, so it runs beside the rest of pulses on A. B's
+    // edges and bus are not held to the pulses' schedule meanwhile, as in net_rate_limit.
+    rate = case_open("net_rate_limit");
+    instance_case[1] = rate;
+    case_index = pulses;
+    bus_sampling[1] = 0;
+    allow_skip[1][0] = 1;
+    fork
+      pulses_second(window_ns, model_bus_errors);
+      rate_limit_body(30);
+    join
+    case_close(pulses, 20);
+    case_close(rate, 10);
+    instance_case[1] = -1;
+    allow_skip[1][0] = 0;
+    last_k[1][0] = '{-1, -1, -1};
+    bus_sampling[1] = 1;
+    rate_limit = 439804651;
+    step_threshold_ns = 1000;
+    servo_setup(1, 4'h1);
+
+    step = case_open("net_step");
+    case_index = step;
+    step_body(window_ns / 2.0);
+    case_close(step, 10);
+
+    hold = case_open("net_holdover");
+    case_index = hold;
+    holdover_body(window_ns);
+    case_close(hold, 10);
+
+    origin = case_open("net_origin");
+    case_index = origin;
+    origin_body(0, int'(window_ns / 1000.0));
+    case_close(origin, 10);
+    suite_finish();
+  endtask
+
+  // BMCA suite on the topology of net_gm_loss: grandmaster nodes 0 and 1 on A's ports 0
+  // and 1, A and B on port 4, an end station on B's port 5, domain 0 under the BMCA and
+  // domain 1 under external configuration. The loss of node 0 comes after the relay checks
+  // of two_gm and mixed, and the path-trace cases follow with node 1 as grandmaster.
+  task automatic suite_bmca();
+    int two_gm, mixed, gm_loss, path_trace, path_capacity;
+    int count = syncs > 0 ? syncs : 3;
+    cycle_limit = 12_000_000;
+    if (settle_us == 0) settle_us = 1000;
+
+    two_gm = case_open("net_two_gm");
+    case_index = two_gm;
+    two_gm_up(1);
+    cpu_mark("roles settled");
+    two_gm_relay(count, 1);
+    case_close(two_gm, 30);
+
+    mixed = case_open("net_mixed");
+    case_index = mixed;
+    check_relayed(0, 0, 0, 10'h010, count);
+    check_relayed(0, 1, 1, 10'h010, count);
+    case_close(mixed, 4);
+
+    gm_loss = case_open("net_gm_loss");
+    case_index = gm_loss;
+    gm_loss_checks(3 * count);
+    case_close(gm_loss, 30);
+
+    path_trace = case_open("net_path_trace");
+    case_index = path_trace;
+    set_node_path(1, 99, 64'hAA00_00FF_FE00_0000);
+    path_change("100 entries", settle_us * 1000.0);
+    path_trace_checks(1, 1);
+    case_close(path_trace, 30);
+
+    path_capacity = case_open("net_path_capacity");
+    case_index = path_capacity;
+    set_node_path(1, 126, 64'hBB00_00FF_FE00_0000);
+    path_change("127 entries", settle_us * 1000.0);
+    path_capacity_checks(1, 1);
+    case_close(path_capacity, 30);
+    suite_finish();
+  endtask
+
+  // A new path at the grandmaster: the model settles on it, and the roles are checked once
+  // the network has had wait_ns to follow
+  task automatic path_change(string what, real wait_ns);
+    settled_at = 1.0e30;
+    check(model.settle(), $sformatf("the BMCA model did not settle with %s", what));
+    model.print(0);
+    #(wait_ns);
+    settled_at = $realtime;
+    check_roles();
+  endtask
 
   task automatic run_test();
     case (test)
@@ -883,6 +1115,8 @@
       "events": test_events();
       "origin": test_origin(0);
       "origin_onestep": test_origin(1);
+      "servo": suite_servo();
+      "bmca": suite_bmca();
       default: $fatal(1, "unknown test %s", test);
     endcase
   endtask

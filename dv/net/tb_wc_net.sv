@@ -217,12 +217,40 @@ module tb_wc_net;
     if (cycles > cycle_limit) $fatal(1, "watchdog: %0d core cycles without an end", cycles);
   end
 
-  function automatic void check(bit ok, string text);
+  // Cases. A suite run makes the checks of several tests in turn on one bring-up, and each
+  // test is a case with its own verdict. A failed check goes to the case of its instance if
+  // one is set (two cases on different instances may run side by side), otherwise to the
+  // current case, and outside every case to the run.
+  localparam int MAX_CASES = 16;
+  string case_names[MAX_CASES];
+  int case_count = 0;
+  int case_index = -1;
+  int instance_case[NI] = '{-1, -1, -1, -1};
+  int check_inst = -1;
+  int case_checks[MAX_CASES];
+  int case_failures[MAX_CASES];
+  string case_reason[MAX_CASES];
+  int run_failures = 0;
+
+  function automatic void check_case(int target, bit ok, string text);
     checks++;
-    if (!ok) begin
-      failures++;
+    if (target >= 0) case_checks[target]++;
+    if (ok) return;
+    failures++;
+    if (target < 0) begin
+      run_failures++;
       if (failures < 40) $error("[%0.1f ns] %s", $realtime, text);
+    end else begin
+      case_failures[target]++;
+      if (case_failures[target] == 1) case_reason[target] = text;
+      if (case_failures[target] < 20)
+        $display("[%0.1f ns] %s: check failed: %s", $realtime, case_names[target], text);
     end
+  endfunction
+
+  function automatic void check(bit ok, string text, int inst = -1);
+    int who = inst >= 0 ? inst : check_inst;
+    check_case(who >= 0 && who < NI && instance_case[who] >= 0 ? instance_case[who] : case_index, ok, text);
   endfunction
 
   // Instance access by run-time index
@@ -396,7 +424,7 @@ module tb_wc_net;
       reg_read(i, R_AS_CAPABLE, value);
     end while ((value[NP-1:0] & ports) != ports && $realtime - start < limit_ns);
     check((value[NP-1:0] & ports) == ports,
-          $sformatf("AS_CAPABLE of instance %0d is %03h, ports %03h expected", i, value[NP-1:0], ports));
+          $sformatf("AS_CAPABLE of instance %0d is %03h, ports %03h expected", i, value[NP-1:0], ports), i);
   endtask
 
   // Grandmaster nodes: Announce and Signaling of every capable domain, Syncs on request
@@ -460,7 +488,14 @@ module tb_wc_net;
     dump_count++;
   endfunction
 
+  // Checks of a frame, an edge or a bus sample belong to the case of their instance
   function automatic void on_frame(int i, int p, bit tx, wire_frame f);
+    check_inst = i;
+    frame_checks(i, p, tx, f);
+    check_inst = -1;
+  endfunction
+
+  function automatic void frame_checks(int i, int p, bit tx, wire_frame f);
     ptp_msg m;
     int d;
     if (f.error || !fcs_ok(f.data)) begin
@@ -630,6 +665,166 @@ module tb_wc_net;
     $finish;
   endtask
 
+  // Frames of a suite go to numbered dump files, a new one at every case boundary, so that
+  // each case decodes the frames of its own time
+  string dump_dir;
+  int dump_file = 0;
+  int dump_file_frames[$];
+  int dump_file_result[$];
+  int dump_file_start = 0;
+
+  function automatic string dump_file_name(int n);
+    return n == 0 ? dump_path : $sformatf("%sframes_%0d.txt", dump_dir, n);
+  endfunction
+
+  function automatic void rotate_dump();
+    $fclose(dump_fd);
+    dump_file_frames.push_back(dump_count - dump_file_start);
+    dump_file_result.push_back(0);
+    dump_file_start = dump_count;
+    dump_file++;
+    dump_fd = $fopen(dump_file_name(dump_file), "w");
+    if (dump_fd == 0) $fatal(1, "cannot open %s", dump_file_name(dump_file));
+  endfunction
+
+  function automatic int mac_error_total();
+    return inst[0].h.mac_errors() + inst[1].h.mac_errors() + inst[2].h.mac_errors() + inst[3].h.mac_errors();
+  endfunction
+
+  function automatic int axil_error_total();
+    return inst[0].h.axil.errors + inst[1].h.axil.errors + inst[2].h.axil.errors + inst[3].h.axil.errors;
+  endfunction
+
+  function automatic int copy_off_total();
+    int n = 0;
+    for (int i = 0; i < NI; i++) n += wc_model_time_pkg::bus_mismatches[i];
+    return n;
+  endfunction
+
+  int case_first_file[MAX_CASES];
+  int case_mac_errors[MAX_CASES];
+  int case_axil_errors[MAX_CASES];
+  int case_backward[MAX_CASES];
+  int case_copy_off[MAX_CASES];
+  real case_start[MAX_CASES];
+
+  // MAC and register errors while no case is open belong to the run
+  int open_cases = 0;
+  int outside_mac_errors = 0;
+  int outside_axil_errors = 0;
+  int mark_mac_errors = 0;
+  int mark_axil_errors = 0;
+  int servo_model_result = 0;
+
+  // CPU seconds of the simulator so far, for the figures of each case
+  function automatic void cpu_mark(string what);
+    $display("[tb] %s at %0.1f us", what, $realtime / 1000.0);
+    void'($system("ps -o times= -p $PPID | awk '{ print \"[tb] simulator CPU seconds so far: \" $1 }'"));
+  endfunction
+
+  function automatic int case_open(string name);
+    int index = case_count++;
+    if (index >= MAX_CASES) $fatal(1, "more than %0d cases", MAX_CASES);
+    if (open_cases++ == 0) begin
+      outside_mac_errors += mac_error_total() - mark_mac_errors;
+      outside_axil_errors += axil_error_total() - mark_axil_errors;
+    end
+    case_names[index] = name;
+    case_checks[index] = 0;
+    case_failures[index] = 0;
+    case_reason[index] = "";
+    rotate_dump();
+    case_first_file[index] = dump_file;
+    case_mac_errors[index] = mac_error_total();
+    case_axil_errors[index] = axil_error_total();
+    case_backward[index] = clock_backward;
+    case_copy_off[index] = copy_off_total();
+    case_start[index] = $realtime;
+    $display("[tb] case %s starts at %0.1f us", name, $realtime / 1000.0);
+    return index;
+  endfunction
+
+  // Servo state into the log, then the servo model over the whole log so far. A mismatch
+  // therefore also fails every later case of the run.
+  task automatic servo_model_check(int target);
+    int status;
+    if (servo_fd == 0) return;
+    for (int i = 0; i < NI; i++)
+      if (servo_used[i]) begin
+        logic [31:0] servo_status;
+        reg_read(i, S_STATUS, servo_status);
+        servo_log($sformatf("state %0d %0d %0d %0d", i, servo_cycle[i], servo_status[3:0], servo_status[7:4]));
+      end
+    $fflush(servo_fd);
+    status = $system($sformatf("python3 dv/model/servo_model.py check %sservo.txt", dump_dir));
+    // At the end of the run a mismatch that a case has already reported is not counted again
+    if (target >= 0 || servo_model_result != 2) check_case(target, status == 0, "servo model check failed");
+    servo_model_result = status == 0 ? 1 : 2;
+  endtask
+
+  // A file that two cases share is decoded once, and its result counts for both
+  function automatic void pcap_check(int target, int first, int last);
+    for (int n = first; n <= last; n++)
+      if (dump_file_frames[n] != 0) begin
+        if (dump_file_result[n] == 0)
+          dump_file_result[n] = $system($sformatf("python3 dv/model/check_pcap.py %s", dump_file_name(n))) == 0 ? 1 : 2;
+        check_case(target, dump_file_result[n] == 1, $sformatf("pcap check of %s failed", dump_file_name(n)));
+      end
+  endfunction
+
+  // End of a case: the checks that a test's finish makes, over the case's own time
+  task automatic case_close(int index, int min_checks);
+    int last = dump_file;
+    rotate_dump();
+    check_case(index, mac_error_total() == case_mac_errors[index], "MAC BFM protocol errors");
+    check_case(index, axil_error_total() == case_axil_errors[index], "register accesses with an error response");
+    check_case(index, clock_backward == case_backward[index],
+               $sformatf("%0d updates moved a domain clock backward without a step", clock_backward - case_backward[index]));
+    check_case(index, copy_off_total() == case_copy_off[index],
+               $sformatf("%0d cycles of the time bus off the running copy", copy_off_total() - case_copy_off[index]));
+    servo_model_check(index);
+    pcap_check(index, case_first_file[index], last);
+    check_case(index, case_checks[index] >= min_checks,
+               $sformatf("only %0d checks ran, %0d needed", case_checks[index], min_checks));
+    $display("[tb] case %s: %0d checks, %0d failed, %0.1f us of simulated time", case_names[index],
+             case_checks[index], case_failures[index], ($realtime - case_start[index]) / 1000.0);
+    cpu_mark($sformatf("case %s closed", case_names[index]));
+    if (--open_cases == 0) begin
+      mark_mac_errors = mac_error_total();
+      mark_axil_errors = axil_error_total();
+    end
+    if (case_failures[index] == 0) $display("CASE PASS %s", case_names[index]);
+    else $display("CASE FAIL %s %s", case_names[index], case_reason[index]);
+  endtask
+
+  // End of a suite: the frames between cases and the run's own checks
+  task automatic suite_finish();
+    #20us;
+    rotate_dump();
+    case_index = -1;
+    if (open_cases == 0) begin
+      outside_mac_errors += mac_error_total() - mark_mac_errors;
+      outside_axil_errors += axil_error_total() - mark_axil_errors;
+    end
+    check(open_cases == 0, $sformatf("%0d cases still open at the end of the run", open_cases));
+    check(outside_mac_errors == 0, "MAC BFM protocol errors outside the cases");
+    check(outside_axil_errors == 0, "register accesses with an error response outside the cases");
+    for (int n = 0; n < dump_file_frames.size(); n++)
+      if (dump_file_result[n] == 0) pcap_check(-1, n, n);
+    $fclose(dump_fd);
+    dump_fd = 0;
+    if (servo_fd != 0) begin
+      servo_model_check(-1);
+      $fclose(servo_fd);
+      servo_fd = 0;
+    end
+    $display("[tb] %s: %0d cases, %0d checks, %0d failed outside the cases, %0d frames decoded", test,
+             case_count, checks, run_failures, dump_count);
+    if (run_failures == 0) $display("TEST PASSED (%s, %0d checks; the cases have their own verdicts)", test, checks);
+    else $fatal(1, "TEST FAILED (%s): %0d checks outside the cases failed", test, run_failures);
+    $finish;
+  endtask
+
   // Roles read from every instance against the model. The checks that follow all depend on
   // the roles, so a test ends at the first wrong one.
   task automatic check_roles(int domain_mask = 'hF);
@@ -646,7 +841,8 @@ module tb_wc_net;
                           role_name(int'(value[2*p+:2])), role_name(model.systems[i].role[d][p])));
         end
       end
-    if (wrong != 0) begin
+    // In a suite only the case fails, and the run goes on to the next case
+    if (wrong != 0 && case_index < 0) begin
       $display("[tb] %0d roles differ from the model, the test ends here", wrong);
       finish(0);
     end
@@ -730,6 +926,18 @@ module tb_wc_net;
   int model_bus_errors = 0;
 
   function automatic void pulse_rise(int i, int d, int out, real t);
+    check_inst = i;
+    rise_checks(i, d, out, t);
+    check_inst = -1;
+  endfunction
+
+  function automatic void pulse_fall(int i, int d, int out, real t);
+    check_inst = i;
+    fall_checks(i, d, out, t);
+    check_inst = -1;
+  endfunction
+
+  function automatic void rise_checks(int i, int d, int out, real t);
     real g = gm_rel_ns(t);
     real period = pulse_period[i][d][out];
     longint k;
@@ -759,7 +967,7 @@ module tb_wc_net;
     if (t >= measure_from) add_stat(i, d, SRC_PPS + out, g - (pulse_start[i][d][out] + real'(k) * period));
   endfunction
 
-  function automatic void pulse_fall(int i, int d, int out, real t);
+  function automatic void fall_checks(int i, int d, int out, real t);
     real width = t - last_rise[i][d][out];
     if (pulse_period[i][d][out] <= 0.0 || t < measure_from || last_rise[i][d][out] < measure_from) return;
     check(width > pulse_width[i][d][out] - 3.0 && width < pulse_width[i][d][out] + 3.0,
@@ -806,7 +1014,7 @@ module tb_wc_net;
           if (seen - want > 1 || want - seen > 1) begin
             model_bus_errors++;
             if (model_bus_errors <= 5)
-              check(0, $sformatf("instance %0d time bus %0d ns, formula %0d ns", i, seen, want));
+              check(0, $sformatf("instance %0d time bus %0d ns, formula %0d ns", i, seen, want), i);
           end
         end
       end
@@ -900,7 +1108,7 @@ module tb_wc_net;
     want = wc_model_time_pkg::copy_trim[i] > 0 ? 2'd1 : wc_model_time_pkg::copy_trim[i] < 0 ? 2'd3 : 2'd0;
     trim_reads[i]++;
     check(value[9:8] == want, $sformatf("instance %0d: STATUS trim %0d after the update in cycle %0d, model %0d", i,
-                                        value[9:8], wc_model_time_pkg::copy_update_cycle[i], want));
+                                        value[9:8], wc_model_time_pkg::copy_update_cycle[i], want), i);
   endtask
 
   task automatic wait_locked(int i, logic [ND-1:0] domains, real limit_ns);
@@ -912,7 +1120,7 @@ module tb_wc_net;
     end while ((value[3:0] & domains) != domains && $realtime - start < limit_ns);
     check((value[3:0] & domains) == domains,
           $sformatf("instance %0d servo STATUS %03h, domains %h not locked after %0.0f us", i, value[9:0],
-                    domains, limit_ns / 1000.0));
+                    domains, limit_ns / 1000.0), i);
     $display("[tb] instance %0d locked in domains %h at %0.1f us", i, value[3:0], $realtime / 1000.0);
   endtask
 
@@ -951,7 +1159,8 @@ module tb_wc_net;
     void'($system("mkdir -p build/net/dump"));
     for (int k = 0; k < 1000; k++)
       if ($system($sformatf("mkdir build/net/dump/%s_%0d 2>/dev/null", test, k)) == 0) begin
-        dump_path = $sformatf("build/net/dump/%s_%0d/frames.txt", test, k);
+        dump_dir = $sformatf("build/net/dump/%s_%0d/", test, k);
+        dump_path = {dump_dir, "frames.txt"};
         break;
       end
     dump_fd = $fopen(dump_path, "w");
