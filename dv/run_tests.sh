@@ -2,8 +2,8 @@
 # Runs the test list in parallel and prints one closing tally.
 # A run passes when the simulator exits 0 and the log holds "TEST PASSED". A run that makes
 # the checks of several tests prints a line "CASE PASS name" or "CASE FAIL name reason" for
-# each, and each case is an entry of its own in the tally. The list may declare the cases a
-# run must print (cases=a,b,c); a declared case with no line in the log has failed.
+# each, and each case is an entry of its own in the tally. The list may name the cases a run
+# makes (cases=a,b,c, passed on as +cases=a,b,c); a named case with no line in the log has failed.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -21,7 +21,7 @@ run_one() {
   local args=() declared=() seen=()
   for word in "$@"; do
     case "$word" in
-      cases=*) IFS=, read -r -a declared <<<"${word#cases=}" ;;
+      cases=*) IFS=, read -r -a declared <<<"${word#cases=}"; args+=("+$word") ;;
       *) args+=("$word") ;;
     esac
   done

@@ -990,63 +990,77 @@
     case_index = lock2;
     #500us;
     time_error_window(2, window_ns);
-    time_error_checks(2, window_ns);
+    if (lock2 >= 0) time_error_checks(2, window_ns);
     case_close(lock2, 10);
     case_index = pulses;
-    pulses_first_checks(second_at_us * 1000.0, window_ns);
+    if (pulses >= 0) pulses_first_checks(second_at_us * 1000.0, window_ns);
     for (int i = 0; i < 2; i++) for (int p = 0; p < NP; p++) set_background(i, p, 0);
     set_node_background(0, 0);
 
     events = case_open("net_events");
-    case_index = events;
-    events_body();
-    case_close(events, 20);
+    if (events >= 0) begin
+      case_index = events;
+      events_body();
+      case_close(events, 20);
+    end
 
     // The rate limit reconfigures B alone, so it runs beside the rest of pulses on A. B's
     // edges and bus are not held to the pulses' schedule meanwhile, as in net_rate_limit.
     rate = case_open("net_rate_limit");
-    instance_case[1] = rate;
-    case_index = pulses;
-    bus_sampling[1] = 0;
-    allow_skip[1][0] = 1;
-    fork
-      pulses_second(window_ns, model_bus_errors);
-      rate_limit_body(30);
-    join
-    case_close(pulses, 20);
-    case_close(rate, 10);
-    instance_case[1] = -1;
-    allow_skip[1][0] = 0;
-    last_k[1][0] = '{-1, -1, -1};
-    bus_sampling[1] = 1;
-    rate_limit = 439804651;
-    step_threshold_ns = 1000;
-    servo_setup(1, 4'h1);
+    if (pulses >= 0 || rate >= 0) begin
+      instance_case[1] = rate;
+      case_index = pulses;
+      bus_sampling[1] = 0;
+      allow_skip[1][0] = 1;
+      fork
+        if (pulses >= 0) pulses_second(window_ns, model_bus_errors);
+        if (rate >= 0) rate_limit_body(30);
+      join
+      case_close(pulses, 20);
+      case_close(rate, 10);
+      instance_case[1] = -1;
+      allow_skip[1][0] = 0;
+      last_k[1][0] = '{-1, -1, -1};
+      bus_sampling[1] = 1;
+      if (rate >= 0) begin
+        rate_limit = 439804651;
+        step_threshold_ns = 1000;
+        servo_setup(1, 4'h1);
+      end
+    end
 
     step = case_open("net_step");
-    case_index = step;
-    step_body(window_ns / 2.0);
-    case_close(step, 10);
+    if (step >= 0) begin
+      case_index = step;
+      step_body(window_ns / 2.0);
+      case_close(step, 10);
+    end
 
     hold = case_open("net_holdover");
-    case_index = hold;
-    holdover_body(window_ns);
-    case_close(hold, 10);
+    if (hold >= 0) begin
+      case_index = hold;
+      holdover_body(window_ns);
+      case_close(hold, 10);
+    end
 
     origin = case_open("net_origin");
-    case_index = origin;
-    origin_body(0, int'(window_ns / 1000.0));
-    case_close(origin, 10);
+    if (origin >= 0) begin
+      case_index = origin;
+      origin_body(0, int'(window_ns / 1000.0));
+      case_close(origin, 10);
+    end
     suite_finish();
   endtask
 
   // BMCA suite on the topology of net_gm_loss: grandmaster nodes 0 and 1 on A's ports 0
   // and 1, A and B on port 4, an end station on B's port 5, domain 0 under the BMCA and
   // domain 1 under external configuration. The loss of node 0 comes after the relay checks
-  // of two_gm and mixed, and the path-trace cases follow with node 1 as grandmaster.
+  // of two_gm and mixed, and the path-trace cases follow with node 1 as grandmaster, so
+  // they need the loss even when net_gm_loss is not picked.
   task automatic suite_bmca();
     int two_gm, mixed, gm_loss, path_trace, path_capacity;
     int count = syncs > 0 ? syncs : 3;
+    bit paths = wanted("net_path_trace") || wanted("net_path_capacity");
     cycle_limit = 12_000_000;
     if (settle_us == 0) settle_us = 1000;
 
@@ -1058,29 +1072,37 @@
     case_close(two_gm, 30);
 
     mixed = case_open("net_mixed");
-    case_index = mixed;
-    check_relayed(0, 0, 0, 10'h010, count);
-    check_relayed(0, 1, 1, 10'h010, count);
-    case_close(mixed, 4);
+    if (mixed >= 0) begin
+      case_index = mixed;
+      check_relayed(0, 0, 0, 10'h010, count);
+      check_relayed(0, 1, 1, 10'h010, count);
+      case_close(mixed, 4);
+    end
 
     gm_loss = case_open("net_gm_loss");
-    case_index = gm_loss;
-    gm_loss_checks(3 * count);
-    case_close(gm_loss, 30);
+    if (gm_loss >= 0 || paths) begin
+      case_index = gm_loss;
+      gm_loss_checks(3 * count);
+      case_close(gm_loss, 30);
+    end
 
     path_trace = case_open("net_path_trace");
-    case_index = path_trace;
-    set_node_path(1, 99, 64'hAA00_00FF_FE00_0000);
-    path_change("100 entries", settle_us * 1000.0);
-    path_trace_checks(1, 1);
-    case_close(path_trace, 30);
+    if (path_trace >= 0) begin
+      case_index = path_trace;
+      set_node_path(1, 99, 64'hAA00_00FF_FE00_0000);
+      path_change("100 entries", settle_us * 1000.0);
+      path_trace_checks(1, 1);
+      case_close(path_trace, 30);
+    end
 
     path_capacity = case_open("net_path_capacity");
-    case_index = path_capacity;
-    set_node_path(1, 126, 64'hBB00_00FF_FE00_0000);
-    path_change("127 entries", settle_us * 1000.0);
-    path_capacity_checks(1, 1);
-    case_close(path_capacity, 30);
+    if (path_capacity >= 0) begin
+      case_index = path_capacity;
+      set_node_path(1, 126, 64'hBB00_00FF_FE00_0000);
+      path_change("127 entries", settle_us * 1000.0);
+      path_capacity_checks(1, 1);
+      case_close(path_capacity, 30);
+    end
     suite_finish();
   endtask
 

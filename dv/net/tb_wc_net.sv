@@ -722,8 +722,23 @@ module tb_wc_net;
     void'($system("ps -o times= -p $PPID | awk '{ print \"[tb] simulator CPU seconds so far: \" $1 }'"));
   endfunction
 
+  // +cases=a,b,c picks cases of a suite; without it every case runs
+  string wanted_cases = "";
+
+  function automatic bit wanted(string name);
+    string list = {",", wanted_cases, ","};
+    string key = {",", name, ","};
+    if (wanted_cases == "") return 1;
+    for (int k = 0; k + key.len() <= list.len(); k++)
+      if (list.substr(k, k + key.len() - 1) == key) return 1;
+    return 0;
+  endfunction
+
+  // A case that is not wanted gets no index, so its checks, if any run, count for the run
   function automatic int case_open(string name);
-    int index = case_count++;
+    int index;
+    if (!wanted(name)) return -1;
+    index = case_count++;
     if (index >= MAX_CASES) $fatal(1, "more than %0d cases", MAX_CASES);
     if (open_cases++ == 0) begin
       outside_mac_errors += mac_error_total() - mark_mac_errors;
@@ -775,6 +790,7 @@ module tb_wc_net;
   // End of a case: the checks that a test's finish makes, over the case's own time
   task automatic case_close(int index, int min_checks);
     int last = dump_file;
+    if (index < 0) return;
     rotate_dump();
     check_case(index, mac_error_total() == case_mac_errors[index], "MAC BFM protocol errors");
     check_case(index, axil_error_total() == case_axil_errors[index], "register accesses with an error response");
@@ -1156,6 +1172,7 @@ module tb_wc_net;
     void'($value$plusargs("syncs=%d", syncs));
     void'($value$plusargs("settle_us=%d", settle_us));
     void'($value$plusargs("window_us=%d", window_us));
+    void'($value$plusargs("cases=%s", wanted_cases));
     void'($system("mkdir -p build/net/dump"));
     for (int k = 0; k < 1000; k++)
       if ($system($sformatf("mkdir build/net/dump/%s_%0d 2>/dev/null", test, k)) == 0) begin
