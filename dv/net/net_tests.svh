@@ -932,21 +932,23 @@
   // Servo suite. One bring-up: grandmaster node 0 on A's port 0 and the A-B chain on domain 0,
   // B's port 1 cabled back to A's port 5 (disabled in domain 0) so that B has a master port
   // with a peer, and nodes 1 to 3 as the grandmasters of domains 1 to 3 on A's ports 2 to 4.
+  // The loop is cabled only for net_origin and the three domains only for net_pulses, since
+  // every cabled port carries background traffic until the first window ends.
   // The cases then run in an order in which each disturbance ends before the next case:
   // lock2 and the first window of pulses share one window with the grandmaster's second in
   // it, events, then the rest of pulses on A beside the rate limit on B, step, holdover,
   // and origin last because A stays grandmaster.
   int suite_gm_port[ND] = '{0, 2, 3, 4};
 
-  task automatic servo_up();
+  task automatic servo_up(bit domains, bit loop);
     real ppm_a = 50.0 - ($urandom % 500) / 100.0;
     cable_node(0, 0, 0);
     cable_dut(0, 1, 1, 0);
-    cable_dut(1, 1, 0, 5);
-    for (int k = 1; k < ND; k++) cable_node(k, 0, suite_gm_port[k]);
+    if (loop) cable_dut(1, 1, 0, 5);
+    if (domains) for (int k = 1; k < ND; k++) cable_node(k, 0, suite_gm_port[k]);
     set_external(0, 0, 10'h002, 10'h001);
-    set_external(1, 0, 10'h002, 10'h001);
-    for (int d = 1; d < ND; d++) set_external(0, d, 10'h000, 10'h001 << suite_gm_port[d]);
+    set_external(1, 0, loop ? 10'h002 : 10'h000, 10'h001);
+    if (domains) for (int d = 1; d < ND; d++) set_external(0, d, 10'h000, 10'h001 << suite_gm_port[d]);
     used_instances = 2;
     // B runs 60 ppm off for the rate limit, as in net_rate_limit
     fork
@@ -954,10 +956,11 @@
       start_instance(1, -60.0);
     join
     $display("[tb] instance 0 at %0.2f ppm, instance 1 at -60.00 ppm", ppm_a);
-    servo_setup(0, 4'hF);
+    servo_setup(0, domains ? 4'hF : 4'h1);
     servo_setup(1, 4'h1);
     pulses_setup(0, 0, 100_000.0, 10_000.0, 50_000.0, 5_000.0);
-    for (int d = 1; d < ND; d++) pulses_setup(0, d, 100_000.0, 10_000.0, 50_000.0 + 1000.0 * d, 2_000.0);
+    if (domains)
+      for (int d = 1; d < ND; d++) pulses_setup(0, d, 100_000.0, 10_000.0, 50_000.0 + 1000.0 * d, 2_000.0);
     pulses_setup(1, 0, 100_000.0, 10_000.0, 50_000.0, 5_000.0);
     for (int i = 0; i < 2; i++) begin
       enable_instance(i);
@@ -966,7 +969,7 @@
     set_node_background(0, 1);
     settle_model(0);
     gm_sync_loop(0, 0);
-    for (int k = 1; k < ND; k++) gm_sync_loop(k, k, 244140.625 + 1000.0 * k);
+    if (domains) for (int k = 1; k < ND; k++) gm_sync_loop(k, k, 244140.625 + 1000.0 * k);
   endtask
 
   task automatic suite_servo();
@@ -980,12 +983,12 @@
     // Lock under background traffic, then one window for lock2 and the first half of pulses
     lock2 = case_open("net_lock2");
     pulses = case_open("net_pulses");
-    servo_up();
+    servo_up(pulses >= 0, wanted("net_origin"));
     cpu_mark("bring-up started");
     case_index = lock2;
     for (int i = 0; i < 2; i++) wait_locked(i, 4'h1, 10.0e6);
     case_index = pulses;
-    wait_locked(0, 4'hF, 8.0e6);
+    if (pulses >= 0) wait_locked(0, 4'hF, 8.0e6);
     cpu_mark("locked");
     case_index = lock2;
     #500us;
