@@ -975,7 +975,11 @@
   task automatic suite_servo();
     int lock2, pulses, events, rate, step, hold, origin;
     real window_ns = window_us > 0 ? window_us * 1000.0 : 1.0e6;
-    second_at_us = 3200;
+    real first_window_ns;
+    // Without net_pulses the first window and the grandmaster's second are net_lock2_short's
+    bit four = wanted("net_pulses");
+    first_window_ns = four ? window_ns : window_ns / 2.0;
+    second_at_us = four ? 3200 : 2400;
     void'($value$plusargs("second_at_us=%d", second_at_us));
     node_epoch = (3001 * NS_PER_SEC - longint'(second_at_us) * 1000) * SCALE;
     cycle_limit = 14_000_000;
@@ -992,8 +996,8 @@
     cpu_mark("locked");
     case_index = lock2;
     #500us;
-    time_error_window(2, window_ns);
-    if (lock2 >= 0) time_error_checks(2, window_ns);
+    time_error_window(2, first_window_ns);
+    if (lock2 >= 0) time_error_checks(2, first_window_ns);
     case_close(lock2, 10);
     case_index = pulses;
     if (pulses >= 0) pulses_first_checks(second_at_us * 1000.0, window_ns);
