@@ -109,12 +109,12 @@ Tests
 -----
 
 Log intervals are -12 (244 us) for Sync, Announce, Signaling and Pdelay_Req.
-The simulator advances about 3 to 4 us of a network per CPU second, so a test
-of several milliseconds takes 10 to 25 CPU minutes. Every test therefore has a
-long form in ``dv/net/tests_long.list`` (``make test-net``) and a short form,
-named with ``_short``. Only ``net_lock2_short`` is in ``dv/net/tests.list``,
-which ``make test`` and CI run; the others are in ``dv/net/tests_short.list``
-(``make test-net-short``), because together they need about 15,000 CPU seconds.
+The simulator advances about 2 to 4 us of a two-instance network per CPU
+second, so a millisecond of network time costs 250 to 500 CPU seconds. Every
+test has a long form in ``dv/net/tests_long.list`` (``make test-net``) and a
+short form, named with ``_short``, in ``dv/net/tests_short.list``
+(``make test-net-short``), which runs one test a run. ``make test`` makes the
+checks of the short forms in suites, described below.
 The short form makes the same checks over fewer Syncs or a shorter window. The
 lengths are plusargs whose defaults are the long form's figures:
 
@@ -158,17 +158,11 @@ lengths are plusargs whose defaults are the long form's figures:
      - 3 ms, 5 ms
      - 2.4 ms, 2.7 ms
 
-Settling, asCapable at the second Pdelay exchange and the lock (1.5 ms for one
-instance in ``net_events``) take most of a short form and are not shortened,
-since the gains, thresholds and intervals are what the tests exercise. That
-floor of 500 to 700 CPU seconds a run is why the short forms do not fit in CI.
-A run per topology that locks once and then makes the checks of several tests
-in turn, each with its own verdict, would remove most of it; it is not built.
-``net_events`` has only one form, in ``dv/net/tests_short.list``, because its
-lock is nearly all of it. The short form of ``net_time_error`` is ``net_lock2_short``,
-the same test with two instances; ``make test-time`` runs the four. While
-one-step transmit is not built, ``net_origin_onestep`` stays in ``make test-net``
-only, as the one-step chain tests stay in ``make test-long``.
+``net_events`` has only one form, because its lock is nearly all of it. The
+short form of ``net_time_error`` is ``net_lock2_short``, the same test with two
+instances; ``make test-time`` runs the four. While one-step transmit is not
+built, ``net_origin_onestep`` stays in ``make test-net`` only, as the one-step
+chain tests stay in ``make test-long``.
 
 .. list-table::
    :header-rows: 1
@@ -273,6 +267,158 @@ only, as the one-step chain tests stay in ``make test-long``.
    * - ``net_origin_onestep``
      - The same with ``ONE_STEP_ENABLE`` set on the master ports of A and B:
        one-step Syncs (76 bytes, no Follow_Up) from A and B.
+
+Suites
+------
+
+A short form spends most of its time on bring-up: asCapable at the second
+Pdelay exchange, the model's settling and the servo lock take 1 to 2 ms of
+network time. ``make test`` therefore runs the short forms' checks as suites.
+A suite run brings one topology up once and then makes the checks of several
+tests in turn, each test as a case of the run. A failed check counts only
+against its own case, and the log gives each verdict on a line of its own:
+
+::
+
+   CASE PASS net_events
+   CASE FAIL net_step instance 1 took 1 steps for two jumps
+
+The first failed check of the case is its reason. ``dv/run_tests.sh`` counts
+every such line as an entry of its own, beside the run, and matches a failed
+case against ``dv/known_issues.list`` by the case's name or the run's. The
+CPU seconds stay on the run's line. The run itself passes only when the
+simulator exits 0 and the log says ``TEST PASSED``, which takes the bring-up,
+the checks made between cases and the decode of the frames sent between cases.
+The test list names every case of a run (``cases=``), and a named case that
+has no verdict in the log has failed, so a run that crashes or hits the cycle
+watchdog never shows fewer cases. The runner passes the names on as
+``+cases=``, which also picks a part of a suite for a run of its own.
+
+At its end, a case makes the checks that a test's end makes, over the case's
+own time: no MAC BFM protocol error and no register access with an error
+response, tshark's decode of every frame sent during the case, no domain clock
+moved backward without a step, the time bus on the running copy, and the servo
+model over the log so far. The servo model reads the whole log, so a mismatch
+also fails every later case of the run.
+
+The cases run in an order in which the disturbance of one case (a step, a
+grandmaster loss) has ended before the next case starts, and a case that needs
+a locked network waits for the lock as its first check. Two cases that touch
+different instances can run side by side. Each failed check then goes to the
+case of its instance.
+
+``net_servo`` has grandmaster node 0 on A's port 0, A's port 1 cabled to B's
+port 0 (domain 0, external configuration) and B's port 1 cabled back to A's
+port 5, which external configuration keeps disabled in domain 0. B therefore
+has a master port with a peer, as the end station gives it in the short form
+of ``net_origin``. Nodes 1 to 3 are the grandmasters of domains 1 to 3 on A's
+ports 2 to 4. A runs near +50 ppm and B at -60 ppm. The loop is cabled only
+when ``net_origin`` is picked, and nodes 1 to 3 only when ``net_pulses`` is,
+because every cabled port carries background traffic during the first window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - In the suite
+   * - ``net_lock2``
+     - Background traffic on every cabled port. A and B lock in domain 0,
+       then a window with the grandmaster's second inside it: 1 ms with the
+       second at 3.2 ms when ``net_pulses`` shares it, otherwise 0.5 ms with
+       the second at 2.4 ms, as in the short form.
+   * - ``net_pulses``
+     - A's four domains lock in the same bring-up, and the first window is
+       that of ``net_lock2``, so its PPS, trigger and time-bus figures are
+       taken under background traffic, which the short form does not have,
+       and its trim reads are those of ``net_lock2`` (both instances every
+       25 us). Then, as in the short form, the time bus goes through domains 1
+       to 3, domains 2 and 3 are stepped, and a window of 0.5 ms follows the
+       relock.
+   * - ``net_events``
+     - As the short form, on A, with the background traffic off again.
+   * - ``net_rate_limit``
+     - As the short form (30 rate reads over 3.7 ms), with B at -60 ppm
+       instead of +60 ppm. It reconfigures only B, so it runs beside the
+       second part of ``net_pulses``, which checks only A. B's edges are not
+       held to their sequence and its time bus is not sampled meanwhile, as in
+       the short form. Afterwards B gets its limits back and locks again at
+       the start of ``net_step``.
+   * - ``net_step``
+     - As the short form, with a window of 0.5 ms.
+   * - ``net_holdover``
+     - As the short form, with 1 ms of holdover.
+   * - ``net_origin``
+     - As the short form, with 1 ms of origination. It comes last, because
+       A stays grandmaster.
+
+``net_bmca`` has the topology of ``net_gm_loss``: grandmaster nodes 0 and 1
+on A's ports 0 and 1, A and B on port 4, an end station on B's port 5, domain
+0 under the BMCA and domain 1 under external configuration with node 1 as its
+grandmaster. Settling waits are 1 ms, as in the short forms.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - In the suite
+   * - ``net_two_gm``
+     - Roles, Announces and three Syncs relayed in domain 0, as in the short
+       form, with domain 1 configured as in ``net_gm_loss``.
+   * - ``net_mixed``
+     - The relay checks of the short form on the same Syncs: domain 0 under
+       the BMCA and domain 1 under external configuration side by side. Node
+       1 also offers itself as grandmaster of domain 0 here (priority1 120,
+       not in the short form), which does not change the roles.
+   * - ``net_gm_loss``
+     - As the short form: node 0 falls silent, nine domain-1 Syncs during the
+       change, then the new grandmaster's Syncs.
+   * - ``net_path_trace``
+     - As the short form, with node 1 on A's port 1 as the grandmaster whose
+       path trace is lengthened and then looped, since node 0 is silent after
+       ``net_gm_loss``.
+   * - ``net_path_capacity``
+     - As the short form, with node 1 as in ``net_path_trace``.
+
+Where the runs go
+~~~~~~~~~~~~~~~~~
+
+``make test``, which CI runs, has room for about 3,000 CPU seconds of network
+runs, and the suites in full need several times that (see Results). It
+therefore runs the first cases of each suite, and ``make test-net-short``
+runs both suites in full with the short forms that have no suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Target
+     - Runs
+     - Tests whose checks it makes
+   * - ``make test``
+     - ``net_servo`` (cases ``net_lock2`` and ``net_events``), ``net_bmca``
+       (cases ``net_two_gm``, ``net_mixed`` and ``net_gm_loss``),
+       ``net_bmca_model``
+     - ``net_lock2``, ``net_events``, ``net_two_gm``, ``net_mixed``,
+       ``net_gm_loss`` and the BMCA model
+   * - ``make test-net-short``
+     - ``net_servo_all`` and ``net_bmca_all`` (every case), and the short
+       forms of ``net_four_domains``, ``net_ring``, ``net_dr1`` (also from
+       random initial state) and ``net_neighbor``
+     - every short form
+   * - ``make test-net``
+     - the long form of every test
+     - every test, ``net_origin_onestep`` included
+   * - ``make test-time``
+     - ``net_time_error``
+     - four chained instances
+
+The checks of ``net_pulses``, ``net_rate_limit``, ``net_step``,
+``net_holdover``, ``net_origin``, ``net_path_trace``,
+``net_path_capacity``, ``net_four_domains``, ``net_ring``, ``net_dr1`` and
+``net_neighbor`` are therefore made outside CI, in ``make test-net-short`` and
+``make test-net``.
 
 Limits
 ------

@@ -87,6 +87,6 @@ echo "run time $((SECONDS - run_start)) s with $jobs jobs"
 echo "known issues failing: $known_fail"
 echo "$pass passed, $fail failed"
 # CPU seconds say more than the run time on a shared machine; each run's are on its own line
-awk '{ for (i = 3; i <= NF; i++) if ($i ~ /^cpu=/) { cpu = substr($i, 5) + 0; total += cpu; if (cpu > most) { most = cpu; name = $2 " " $3 } } }
+awk '{ for (i = 3; i <= NF; i++) if ($i ~ /^cpu=/) { cpu = substr($i, 5) + 0; total += cpu; if (name == "" || cpu > most) { most = cpu; name = $2 " " $3 } } }
      END { printf "CPU time %d s in all, longest run %s with %d s\n", total, name, most }' "$build/results.txt"
 [ "$fail" -eq 0 ]
