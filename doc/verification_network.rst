@@ -109,14 +109,13 @@ Tests
 -----
 
 Log intervals are -12 (244 us) for Sync, Announce, Signaling and Pdelay_Req.
-The simulator advances about 2 to 4 us of a two-instance network per CPU
-second, so a millisecond of network time costs 250 to 500 CPU seconds. Every
-test has a long form in ``dv/net/tests_long.list`` (``make test-net``) and a
-short form, named with ``_short``, in ``dv/net/tests_short.list``
-(``make test-net-short``), which runs one test a run. ``make test`` makes the
-checks of the short forms in suites, described below.
-The short form makes the same checks over fewer Syncs or a shorter window. The
-lengths are plusargs whose defaults are the long form's figures:
+A millisecond of a two-instance network costs 150 to 650 CPU seconds, the
+most while the instances come up and lock. Every test has a long form in
+``dv/net/tests_long.list`` (``make test-net``) and a short form, which makes
+the same checks over fewer Syncs or a shorter window. The short forms run in
+the suites described below, and those of the tests without a suite run one
+test a run, named with ``_short``. The lengths are plusargs whose defaults are
+the long form's figures:
 
 .. list-table::
    :header-rows: 1
@@ -271,9 +270,10 @@ chain tests stay in ``make test-long``.
 Suites
 ------
 
-A short form spends most of its time on bring-up: asCapable at the second
-Pdelay exchange, the model's settling and the servo lock take 1 to 2 ms of
-network time. ``make test`` therefore runs the short forms' checks as suites.
+A short form run alone spends most of its CPU time on bring-up: asCapable at
+the second Pdelay exchange, the model's settling and the servo lock take 1 to
+2 ms of network time and 700 to 1,000 CPU seconds. The short forms' checks
+therefore run as suites.
 A suite run brings one topology up once and then makes the checks of several
 tests in turn, each test as a case of the run. A failed check counts only
 against its own case, and the log gives each verdict on a line of its own:
@@ -447,7 +447,50 @@ updates and steps.
 Results
 -------
 
-Run on the design before and after the domain clocks, servo and time I/O were
+Suites
+~~~~~~
+
+The suites were run on seed 1 on the present design, one run at a time beside
+other work, with the machine's load between 25 and 45 on its eight cores. CPU
+time is the simulator's as the test script reports it, and the figures after
+a case are the simulator's own CPU seconds, which the suite prints as each
+case closes. A loaded machine raises the CPU seconds of the same run by up to
+a third, so figures taken on different days compare only roughly. Before the
+suites, ``make test`` ran ``net_lock2_short`` alone (1,646 CPU seconds), and
+the sixteen short forms took about 15,000 CPU seconds together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Run
+     - CPU s
+     - Result
+   * - ``net_servo`` (``make test``)
+     - 1,090
+     - passed, 530 checks. ``net_lock2`` passed (295 checks): both
+       instances locked at 1.51 and 1.56 ms under background traffic, worst
+       time error over 0.5 ms 1.78 ns on A's time bus and 1.85 ns on B's,
+       PPS edges 0.90 and 1.38 ns off, triggers within 2.21 and 2.94 ns,
+       servo model exact on 18 updates, 188 frames decoded. ``net_events``
+       passed (229 checks). The lock took 721 CPU seconds, the window to the
+       grandmaster's second 234 and ``net_events`` 95.
+   * - ``net_bmca_all`` (``make test-net-short``)
+     - 2,227 after four cases
+     - ``net_two_gm`` passed (260 checks, 309 frames decoded), 1,046 CPU
+       seconds with the bring-up. ``net_mixed`` passed (9 checks) on the same
+       Syncs. ``net_gm_loss`` passed (390 checks, 427 frames), 540 more.
+       ``net_path_trace`` passed (589 checks, 525 frames), 641 more.
+
+``make test``'s network share is therefore ``net_servo`` (1,090 CPU seconds),
+``net_bmca`` with its first three cases (1,586 CPU seconds, the figure of the
+full run when ``net_gm_loss`` closed, which is where the shorter run ends) and
+``net_bmca_model`` (under one second): about 2,680 CPU seconds.
+
+Earlier runs
+~~~~~~~~~~~~
+
+These runs were made one test a run, before the suites. Run on the design before and after the domain clocks, servo and time I/O were
 merged, with the BMCA proper not yet merged. Each test ran once on seed 1.
 
 .. list-table::
