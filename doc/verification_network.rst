@@ -476,11 +476,28 @@ the sixteen short forms took about 15,000 CPU seconds together.
        passed (229 checks). The lock took 721 CPU seconds, the window to the
        grandmaster's second 234 and ``net_events`` 95.
    * - ``net_bmca_all`` (``make test-net-short``)
-     - 2,227 after four cases
-     - ``net_two_gm`` passed (260 checks, 309 frames decoded), 1,046 CPU
-       seconds with the bring-up. ``net_mixed`` passed (9 checks) on the same
-       Syncs. ``net_gm_loss`` passed (390 checks, 427 frames), 540 more.
-       ``net_path_trace`` passed (589 checks, 525 frames), 641 more.
+     - 2,998
+     - passed, 2,045 checks, every case passed. ``net_two_gm`` (260 checks,
+       309 frames decoded) took 1,046 CPU seconds with the bring-up.
+       ``net_mixed`` (9 checks) ran on the same Syncs. ``net_gm_loss`` (390
+       checks, 427 frames) took 540 more, ``net_path_trace`` (589 checks, 525
+       frames) 641 and ``net_path_capacity`` (794 checks) 755, over 16.2 ms of
+       network time. The five short forms took 4,840 CPU seconds one test a
+       run in their last runs.
+   * - ``net_servo_all`` (``make test-net-short``)
+     - 1,793 after three cases
+     - ``net_lock2`` passed (1,259 checks): A locked in its four domains at
+       1.61 ms under background traffic, and over the 1 ms window the worst
+       time error was 2.88 ns at A's pins and 2.76 ns on its bus, 5.93 ns at
+       B's pins and 5.36 ns on its bus, PPS edges 0.70 and 2.60 ns off,
+       servo model exact on 65 updates, 790 frames decoded. The first checks
+       of ``net_pulses`` held in the same window: trigger 1 of the four
+       domains within 3.09, 1.64, 2.29 and 1.83 ns, one PPS edge each, 0.70 ns
+       off. ``net_events`` passed (353 checks). The lock took 939 CPU seconds
+       and the window 804. The run was stopped in ``net_rate_limit`` and the
+       second part of ``net_pulses`` to keep to the time of this session, so
+       ``net_pulses``, ``net_rate_limit``, ``net_step``, ``net_holdover`` and
+       ``net_origin`` have no verdict from a suite yet.
 
 ``make test``'s network share is therefore ``net_servo`` (1,090 CPU seconds),
 ``net_bmca`` with its first three cases (1,586 CPU seconds, the figure of the
