@@ -485,19 +485,21 @@ the sixteen short forms took about 15,000 CPU seconds together.
        network time. The five short forms took 4,840 CPU seconds one test a
        run in their last runs.
    * - ``net_servo_all`` (``make test-net-short``)
-     - 1,793 after three cases
+     - 2,454 after five cases
      - ``net_lock2`` passed (1,259 checks): A locked in its four domains at
        1.61 ms under background traffic, and over the 1 ms window the worst
        time error was 2.88 ns at A's pins and 2.76 ns on its bus, 5.93 ns at
        B's pins and 5.36 ns on its bus, PPS edges 0.70 and 2.60 ns off,
-       servo model exact on 65 updates, 790 frames decoded. The first checks
-       of ``net_pulses`` held in the same window: trigger 1 of the four
-       domains within 3.09, 1.64, 2.29 and 1.83 ns, one PPS edge each, 0.70 ns
-       off. ``net_events`` passed (353 checks). The lock took 939 CPU seconds
-       and the window 804. The run was stopped in ``net_rate_limit`` and the
-       second part of ``net_pulses`` to keep to the time of this session, so
-       ``net_pulses``, ``net_rate_limit``, ``net_step``, ``net_holdover`` and
-       ``net_origin`` have no verdict from a suite yet.
+       servo model exact on 65 updates, 790 frames decoded. ``net_events``
+       passed (353 checks). ``net_pulses`` passed (1,764 checks): in the
+       shared window trigger 1 of the four domains within 3.09, 1.64, 2.29
+       and 1.83 ns and one PPS edge each, 0.70 ns off, and after the steps
+       within 2.51 ns. ``net_rate_limit`` passed beside it (302 checks),
+       servo model exact on 150 updates in all. The lock took 939 CPU
+       seconds, the window 804, ``net_events`` 50, and ``net_pulses`` with
+       ``net_rate_limit`` 661 over 3.96 ms. The run was stopped in
+       ``net_step``, so ``net_step``, ``net_holdover`` and ``net_origin``
+       have no verdict from a suite yet.
 
 ``make test``'s network share is therefore ``net_servo`` (1,090 CPU seconds),
 ``net_bmca`` with its first three cases (1,586 CPU seconds, the figure of the
