@@ -142,3 +142,78 @@ reading.
        are validated against the peer-delay service's own sdoId and
        domainNumber.
      - ``dispatch_pdelay_domain0_off``, top-level ``domain0_off``
+
+Review of the one-step prepare change
+-------------------------------------
+
+The one-step prepare was first planned per egress port, and nine prepares in
+turn took 0.39 to 0.47 us, more than the core's share of the relay latency.
+The plan now prepares once per one-step Sync and domain and loads every slot
+from that one result. One reviewer, with the requirements and the changed
+plan only, worked cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-10
+     - One-step relay to nine ports whose sequenceIds differ, because one port
+       became asCapable later. A single shared sequenceId matches only one
+       port's frame, so the others fall back to two-step on every Sync.
+     - high
+     - Each port's slot carries the port's own sequenceId, read from its
+       context before the loads start, beside its egress latency. Only P, the
+       step, the reference count and the lane term are shared.
+     - ``msg_onestep`` (several ports loaded at once with different
+       sequenceIds), top-level ``onestep_sequence_ids`` in ``onestep_suite``
+       (nine ports brought up at different times, every Sync one-step, no
+       fallback)
+   * - DR-11
+     - A port-half reset in the cycle after the slot loads start. The flushed
+       handshake never answers, the shared source register stays held, and
+       one-step Sync stops on every port and domain.
+     - high
+     - A load whose port goes down is given up at once and its slot cleared,
+       and the request is taken once every other load has answered. The
+       request is held until the handshake time has passed, so a shim never
+       sees its slot data change mid-handshake.
+     - ``msg_onestep_flush``, proofs ``p_load_held`` and
+       ``p_withdrawn_stable`` (``make formal``), top-level
+       ``onestep_link_down``, ``onestep_reset_tx``, ``onestep_reset_rx`` and
+       ``onestep_recovery`` in ``onestep_suite``
+   * - DR-12
+     - Software rewrites a port's egress latency while its slot load is in
+       flight, and the shim takes a torn value.
+     - high
+     - A write of ``EGRESS_LATENCY`` is ignored while the port's
+       ``ONE_STEP_ENABLE`` bit is set or a load of the port is in flight (the
+       interface specification, Port registers).
+     - ``csr_latency_hold``, ``sys_regs``, top-level ``onestep_latency_writes`` in
+       ``onestep_suite`` (writes hammered during one-step relay, every one
+       refused, every correction within 1 ns of the model)
+   * - DR-13
+     - A slot loaded while the MAC holds the port's buffer slots full, then
+       its Sync is withdrawn. No frame reaches the shim, no report or
+       completion returns, and the port sends two-step for good.
+     - medium
+     - The slot is cleared whenever its Sync is withdrawn, replaced or
+       abandoned before the frame's ``tlast``, on a dropped completion, on
+       link down and when the port leaves the master role.
+     - ``msg_onestep_clear``, proofs ``p_clear_in_flight`` and
+       ``p_drop_cleared``, top-level ``onestep_gm_change`` (grandmaster change
+       with loaded slots). The receipt-timeout half is covered at unit level
+       only, because the chain's grandmaster sends at 2^-7 s and its receipt
+       timeout is 23 ms
+   * - DR-14
+     - The latency budget summed to 0.752 + 0.45 + 0.3 = 1.502 us for a
+       94-byte one-step Sync at 1G.
+     - low
+     - Core share 0.44 us and MAC 0.3 us, frames streamed from both banks.
+     - ``msg_latency`` (nine one-step ports) and top-level
+       ``onestep_latency`` in ``onestep_suite`` (1G ingress, 1G and 10G
+       egress, against 1.5 us and the core's 0.44 us)
