@@ -20,15 +20,26 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The macros have no GDS in the platform
 export GDS_ALLOW_EMPTY = fake.*
 
-# The platform default of 10 um leaves the router room to reach the
-# macros' M4 pins, with 2 um the pins at the edge of the register files
-# could not be reached without spacing faults against their supply rails
+# The placement halo of 10 um (the platform default) leaves the router room
+# to reach the macros' M4 pins. The rows, and so the M1 and M2 supply rails
+# with their stacked vias up to the M5 stripes, stop at the same distance, so
+# no supply via stands in the channel in front of the pins.
 export MACRO_PLACE_HALO = 10 10
+export MACRO_ROWS_HALO_X = 10
+export MACRO_ROWS_HALO_Y = 10
+# After macro placement every macro is shifted so that no M5 stripe runs
+# along its pin edge, and the power grid is checked for metal there
+LAYOUT_DIR := $(dir $(abspath $(DESIGN_CONFIG)))
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)macro_place.tcl
+export POST_PDN_TCL = $(LAYOUT_DIR)pdn_check.tcl
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
-# Hold is fixed at the fast corner with a small margin
-export HOLD_SLACK_MARGIN ?= 10
+# Repair sees both corners, but with the parasitics of global routing. With
+# margins of 10 and 20 ps a write-data pin of the wc_servo intake RAM still
+# missed hold at BC after detailed routing (by 0.7 and 2.9 ps), so repair
+# keeps 40 ps.
+export HOLD_SLACK_MARGIN ?= 40
 export SETUP_SLACK_MARGIN ?= 0
