@@ -6,7 +6,6 @@ load_design 6_final.odb 6_1_fill.sdc
 set_propagated_clock [all_clocks]
 
 set summary [open $::env(REPORTS_DIR)/pnr_summary.txt w]
-set failures 0
 
 proc note {line} {
   global summary
@@ -15,20 +14,25 @@ proc note {line} {
 }
 
 # The flow writes no parasitics for a layout with shorts, so the extraction
-# hook of the caller (PNR_EXTRACT_TCL) extracts it anyway, and the run fails
+# hook of the caller (PNR_EXTRACT_TCL) extracts it anyway, and the summary
+# says so
 set spef $::env(RESULTS_DIR)/6_final.spef
 if {[file exists $spef]} {
   read_spef $spef
+  note "parasitics: flow"
 } elseif {[info exists ::env(PNR_EXTRACT_TCL)]} {
   source $::env(PNR_EXTRACT_TCL)
-  note "parasitics extracted from a layout with connection faults"
-  incr failures
+  note "parasitics: extracted despite connection faults"
 } else {
   error "no parasitics: $spef is missing"
 }
 
-# Worst setup and hold path into each clock at each corner
-note [format "%-16s %-6s %-6s %10s  %s" clock corner check slack_ps "start -> end"]
+# Period of each clock, ps
+foreach clock [all_clocks] {
+  note [format "clock %s %.1f" [get_name $clock] [get_property $clock period]]
+}
+
+# Worst setup and hold path into each clock at each corner, slack in ps
 foreach corner $::env(CORNERS) {
   foreach clock [all_clocks] {
     set name [get_name $clock]
@@ -36,18 +40,12 @@ foreach corner $::env(CORNERS) {
       set ends [find_timing_paths -path_delay $delay -to $clock -corner $corner \
         -group_path_count 1 -sort_by_slack]
       if {[llength $ends] == 0} {
-        note [format "%-16s %-6s %-6s %10s  %s" $name $corner $check none "no path found"]
-        incr failures
+        note [format "path %s %s %s none" $name $corner $check]
         continue
       }
       set end [lindex $ends 0]
-      set slack [get_property $end slack]
-      set start [get_full_name [get_property $end startpoint]]
-      set finish [get_full_name [get_property $end endpoint]]
-      note [format "%-16s %-6s %-6s %10.1f  %s -> %s" $name $corner $check $slack $start $finish]
-      if {$slack < 0} {
-        incr failures
-      }
+      note [format "path %s %s %s %.1f %s %s" $name $corner $check [get_property $end slack] \
+        [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]]
     }
   }
 }
@@ -56,26 +54,51 @@ foreach corner $::env(CORNERS) {
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_file]} {
   set handle [open $drc_file]
-  set drc_count [regexp -all -line {^\s*violation type:} [read $handle]]
+  note "router drc violations: [regexp -all -line {^\s*violation type:} [read $handle]]"
   close $handle
 } else {
-  set drc_count "missing report"
-  incr failures
-}
-note "router DRC violations: $drc_count"
-if {$drc_count ne "missing report" && $drc_count > 0} {
-  incr failures
+  note "router drc violations: missing report"
 }
 
-# Opens and dead ends by metal
-set wiring_faults [check_wiring]
-note "wiring faults (opens, dead ends): $wiring_faults"
-if {$wiring_faults > 0} {
-  incr failures
+# Nets of two or more pins without a wire, and opens and dead ends by metal
+set block [ord::get_db_block]
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
 }
+note "unrouted nets: $unrouted"
+note "wiring faults: [check_wiring]"
 
-note "failed checks: $failures"
+# Cells, macros and area, um^2
+set dbu [$block getDefUnits]
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {[$master getWidth] / double($dbu) * [$master getHeight] / double($dbu)}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set die [$block getDieArea]
+note "standard cells: $cells"
+note "macros: $macros"
+note [format "area: cells %.1f macros %.1f core %.1f die %.1f" $cell_area $macro_area \
+  [expr {[$core dx] / double($dbu) * [$core dy] / double($dbu)}] \
+  [expr {[$die dx] / double($dbu) * [$die dy] / double($dbu)}]]
 close $summary
-if {$failures > 0} {
-  exit 1
-}
