@@ -5,3 +5,4 @@ SYNTH_RUN = tools/synth.sh
 PNR_RUN = tools/pnr.sh
 PNR_EQUIV_RUN = tools/pnr_equiv.sh
 GATE_SIM_RUN = tools/gate_sim.sh
+UNIT_EQUIV_RUN = tools/unit_equiv.sh

@@ -22,10 +22,11 @@ if ! "${flow[@]}" > "$out/flow.log" 2>&1; then
   [ -e "$out/results/asap7/$top/base/6_final.odb" ] || exit 1
 fi
 "${flow[@]}" run RUN_SCRIPT="$PWD/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=pnr_report \
-  PNR_EXTRACT_TCL="$PWD/tools/extract_faults.tcl" > "$out/report.log" 2>&1
+  PNR_EXTRACT_TCL="$PWD/tools/extract_faults.tcl" > "$out/report.log" 2>&1 || {
+  tail -20 "$out/report.log"; echo "the sign-off report did not run"; exit 1; }
+# The sign-off table, which fails on a missing or unparsed section as on a
+# figure that misses
+python3 syn/pnr_check.py "$out/reports/asap7/$top/base"
 status=$?
 [ $flow_status -eq 0 ] || status=1
-summary=$out/reports/asap7/$top/base/pnr_summary.txt
-[ -s "$summary" ] || { tail -20 "$out/report.log"; echo "no sign-off summary"; exit 1; }
-cat "$summary"
 exit $status

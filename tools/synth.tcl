@@ -33,9 +33,17 @@ foreach file $files {
 foreach macro $macros { read_liberty $lib_dir/$macro.lib }
 
 read_rtl -top $top {*}$files
-set_keep_hierarchy -all
+# For the proof of the RTL unit by unit (SYNTH_IN_PLACE set), every module
+# keeps the ports of its text and no logic crosses them. That costs timing,
+# so the layout takes the netlist without it.
+if {[info exists env(SYNTH_IN_PLACE)]} {
+  set_keep_hierarchy -all -in_place
+} else {
+  set_keep_hierarchy -all
+}
 set_design_rules -same_polarity
-set_thread_count 8
+# The netlist is the same at any thread count
+set_thread_count [expr {[info exists env(SYNTH_THREADS)] ? $env(SYNTH_THREADS) : 8}]
 read_sdc $sdc
 # The inner stages guide the equivalence check of the layout
 synthesize -stages $out/stages
