@@ -1,22 +1,29 @@
-# Shift each macro so that its pin edge lies between two M5 supply stripe pairs
+# Shift the macros so that no M5 supply stripe runs along a pin edge
 #
 # The RAM macros have every pin on M4 along one edge, some of them level with
-# the macro's own M4 supply rails. Where an M5 stripe of the power grid ran
-# over or beside that edge, its vias and the stripe itself took the router's
-# way into those pins, and it left spacing faults there. We move each macro
-# sideways by whole multiples of the common pitch of the vertical tracks and
-# the site, so the pins keep their place on the tracks, and by at most half a
-# stripe pitch, which the placement halo absorbs.
+# the macro's own M4 supply rails, and the router left spacing faults at two
+# such pins. We keep the M5 stripes, and the vias they drop onto the macro's
+# rails, at least a micron away from every pin edge, so the tracks in front
+# of the pins are the router's alone. The macro placer puts some macros back
+# to back, so macros that abut side by side move as one group. Moves are
+# whole multiples of the common pitch of the vertical tracks and the site, so
+# the pins stay on their tracks.
 
 # Core grid M5 stripes of the platform's power grid, relative to the core's
 # left edge, in um: one pair every pitch, from offset to offset + width
 set stripe_pitch 5.4
 set stripe_offset 0.3
 set stripe_width 0.312
-# Least distance from the pin edge to a stripe
+# Least distance from a pin edge to a stripe
 set pin_clearance 1.0
 # Common pitch of M3, M5, M7 and the placement site (36, 48, 64 and 54 nm)
 set shift_step 1.728
+set max_steps 3
+# Macros closer than this side by side, with rows of their own in common,
+# move together
+set abut_gap 2.0
+# Least gap left to a macro of another group, or the gap it had if smaller
+set least_gap 6.0
 
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
@@ -24,7 +31,7 @@ set core [$block getCoreArea]
 set core_left [expr {[$core xMin] / double($dbu)}]
 set core_right [expr {[$core xMax] / double($dbu)}]
 
-# The hook runs inside a procedure of the flow, so this one gets its figures
+# The hook runs inside a procedure of the flow, so these get their figures
 # as arguments
 proc pin_edge_clear {edge core_left offset pitch width clearance} {
   set phase [expr {fmod($edge - $core_left - $offset, $pitch)}]
@@ -34,7 +41,20 @@ proc pin_edge_clear {edge core_left offset pitch width clearance} {
   return [expr {$phase >= $width + $clearance && $phase <= $pitch - $clearance}]
 }
 
-set moved 0
+proc x_gap {a b} {
+  lassign $a left_a right_a
+  lassign $b left_b right_b
+  return [expr {max($left_a, $left_b) - min($right_a, $right_b)}]
+}
+
+proc rows_shared {a b} {
+  lassign $a - - bottom_a top_a
+  lassign $b - - bottom_b top_b
+  return [expr {min($top_a, $top_b) > max($bottom_a, $bottom_b)}]
+}
+
+# Each macro: instance, left, right, bottom, top, pin edge (um)
+set macros {}
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
@@ -42,8 +62,6 @@ foreach inst [$block getInsts] {
   set box [$inst getBBox]
   set left [expr {[$box xMin] / double($dbu)}]
   set right [expr {[$box xMax] / double($dbu)}]
-
-  # Pin edge: the side nearer the signal pins' centre
   set sum 0.0
   set count 0
   foreach iterm [$inst getITerms] {
@@ -59,31 +77,99 @@ foreach inst [$block getInsts] {
   }
   set centre [expr {$sum / $count}]
   set edge [expr {abs($centre - $left) < abs($centre - $right) ? $left : $right}]
+  lappend macros [list $inst $left $right [expr {[$box yMin] / double($dbu)}] \
+    [expr {[$box yMax] / double($dbu)}] $edge]
+}
 
-  # Smallest shift that clears the stripes and stays in the core
+# Groups of macros that abut side by side
+set count [llength $macros]
+for {set i 0} {$i < $count} {incr i} {
+  set group($i) $i
+}
+for {set i 0} {$i < $count} {incr i} {
+  for {set j [expr {$i + 1}]} {$j < $count} {incr j} {
+    set a [lrange [lindex $macros $i] 1 4]
+    set b [lrange [lindex $macros $j] 1 4]
+    if {[rows_shared $a $b] && [x_gap $a $b] < $abut_gap} {
+      set old $group($j)
+      set new $group($i)
+      for {set k 0} {$k < $count} {incr k} {
+        if {$group($k) == $old} {
+          set group($k) $new
+        }
+      }
+    }
+  }
+}
+
+# Per group, the smallest shift that clears every pin edge, stays in the
+# core and keeps its distance from the other macros
+set moved 0
+foreach leader [lsort -unique [lmap {key value} [array get group] {set value}]] {
+  set members {}
+  for {set k 0} {$k < $count} {incr k} {
+    if {$group($k) == $leader} {
+      lappend members $k
+    }
+  }
   set shift ""
-  foreach step {0 1 -1 2 -2 3 -3 4 -4} {
-    set delta [expr {$step * $shift_step}]
-    if {$left + $delta < $core_left || $right + $delta > $core_right} {
-      continue
-    }
-    if {[pin_edge_clear [expr {$edge + $delta}] $core_left $stripe_offset $stripe_pitch \
-        $stripe_width $pin_clearance]} {
-      set shift $delta
-      break
+  for {set step 0} {$step <= $max_steps && $shift eq ""} {incr step} {
+    foreach sign [expr {$step == 0 ? {1} : {1 -1}}] {
+      set delta [expr {$sign * $step * $shift_step}]
+      set fits 1
+      foreach k $members {
+        lassign [lindex $macros $k] - left right bottom top edge
+        set moved_box [list [expr {$left + $delta}] [expr {$right + $delta}] $bottom $top]
+        if {[lindex $moved_box 0] < $core_left || [lindex $moved_box 1] > $core_right
+            || ![pin_edge_clear [expr {$edge + $delta}] $core_left $stripe_offset $stripe_pitch \
+                   $stripe_width $pin_clearance]} {
+          set fits 0
+          break
+        }
+        for {set other 0} {$other < $count} {incr other} {
+          if {$group($other) == $leader} {
+            continue
+          }
+          set other_box [lrange [lindex $macros $other] 1 4]
+          if {![rows_shared $moved_box $other_box]} {
+            continue
+          }
+          set gap_before [x_gap [list $left $right $bottom $top] $other_box]
+          if {[x_gap $moved_box $other_box] < min($gap_before, $least_gap)} {
+            set fits 0
+            break
+          }
+        }
+        if {!$fits} {
+          break
+        }
+      }
+      if {$fits} {
+        set shift $delta
+        break
+      }
     }
   }
+  set names [lmap k $members {[lindex [lindex $macros $k] 0] getName}]
   if {$shift eq ""} {
-    error "macro [$inst getName]: no shift clears its pin edge of the M5 stripes"
+    error "no shift clears the pin edges of [join $names {, }] of the M5 stripes"
   }
-  if {$shift != 0} {
-    set location [$inst getLocation]
-    set status [$inst getPlacementStatus]
-    $inst setPlacementStatus PLACED
-    $inst setLocation [expr {[lindex $location 0] + round($shift * $dbu)}] [lindex $location 1]
-    $inst setPlacementStatus $status
-    incr moved
+
+  # Move the group and keep the figures of the others up to date
+  foreach k $members {
+    set macro [lindex $macros $k]
+    lassign $macro inst left right bottom top edge
+    if {$shift != 0} {
+      set location [$inst getLocation]
+      set status [$inst getPlacementStatus]
+      $inst setPlacementStatus PLACED
+      $inst setLocation [expr {[lindex $location 0] + round($shift * $dbu)}] [lindex $location 1]
+      $inst setPlacementStatus $status
+      incr moved
+    }
+    lset macros $k [list $inst [expr {$left + $shift}] [expr {$right + $shift}] $bottom $top \
+      [expr {$edge + $shift}]]
+    puts [format "macro %s: pin edge at %.3f um, shifted by %.3f um" [$inst getName] $edge $shift]
   }
-  puts [format "macro %s: pin edge at %.3f um, shifted by %.3f um" [$inst getName] $edge $shift]
 }
 puts "macros shifted off the M5 stripes: $moved"
