@@ -8,6 +8,11 @@
 # to back, so macros that abut side by side move as one group. Moves are
 # whole multiples of the common pitch of the vertical tracks and the site, so
 # the pins stay on their tracks.
+#
+# A register file mirrored about the y axis (MY) got its pins' vias placed on
+# the pins themselves, and their M4 cover reached the macro's own rails, which
+# gave 463 spacing faults. Such a register file is turned to R180 instead,
+# which keeps its outline and its pins on the same side.
 
 # Core grid M5 stripes of the platform's power grid, relative to the core's
 # left edge, in um: one pair every pitch, from offset to offset + width
@@ -27,6 +32,9 @@ set least_gap 6.0
 
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
+# M4 tracks of the platform, in database units
+set m4_track_offset [expr {round(0.012 * $dbu)}]
+set m4_track_pitch [expr {round(0.048 * $dbu)}]
 set core [$block getCoreArea]
 set core_left [expr {[$core xMin] / double($dbu)}]
 set core_right [expr {[$core xMax] / double($dbu)}]
@@ -58,6 +66,35 @@ set macros {}
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
+  }
+  if {[$inst getOrient] eq "MY" && [string match fakeregfile* [[$inst getMaster] getName]]} {
+    set box [$inst getBBox]
+    set left [$box xMin]
+    set bottom [$box yMin]
+    set status [$inst getPlacementStatus]
+    $inst setPlacementStatus PLACED
+    $inst setOrient R180
+    set location [$inst getLocation]
+    set box [$inst getBBox]
+    $inst setLocation [expr {[lindex $location 0] + $left - [$box xMin]}] \
+      [expr {[lindex $location 1] + $bottom - [$box yMin]}]
+
+    # Back onto the M4 tracks, which the pins leave when the macro is flipped
+    # upside down
+    foreach iterm [$inst getITerms] {
+      if {[$iterm getSigType] eq "SIGNAL"} {
+        set pin [$iterm getBBox]
+        break
+      }
+    }
+    set centre [expr {([$pin yMin] + [$pin yMax]) / 2}]
+    set offset [expr {($centre - $m4_track_offset) % $m4_track_pitch}]
+    if {$offset != 0} {
+      set location [$inst getLocation]
+      $inst setLocation [lindex $location 0] [expr {[lindex $location 1] + $m4_track_pitch - $offset}]
+    }
+    $inst setPlacementStatus $status
+    puts "macro [$inst getName]: turned from MY to R180, raised by [expr {($m4_track_pitch - $offset) % $m4_track_pitch}] dbu"
   }
   set box [$inst getBBox]
   set left [expr {[$box xMin] / double($dbu)}]
