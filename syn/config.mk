@@ -37,9 +37,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
-# Repair sees both corners, but with the parasitics of global routing. With
-# margins of 10 and 20 ps a write-data pin of the wc_servo intake RAM still
-# missed hold at BC after detailed routing (by 0.7 and 2.9 ps), so repair
-# keeps 40 ps.
-export HOLD_SLACK_MARGIN ?= 40
+# Repair times hold at WC alone: with a margin of 40 ps the worst hold slack
+# after routing was 41.9 ps at WC but -1.7 ps at BC, at a write-data pin of a
+# wc_rx_dispatch register file, and BC ran 30 to 48 ps below WC on every
+# clock. The margin therefore covers that difference as well.
+export HOLD_SLACK_MARGIN ?= 80
 export SETUP_SLACK_MARGIN ?= 0
