@@ -11,7 +11,7 @@ CHECKS = ("setup", "hold")
 # two XGMII ports at 156.25 MHz
 PERIODS = ((r"clk", 1, 2222.0), (r"gmii_(rx|tx)_clk_\d+", 16, 8000.0), (r"xgmii_(rx|tx)_clk_\d+", 4, 6400.0))
 SECTIONS = ("parasitics", "clock", "path", "router drc violations", "unrouted nets",
-            "wiring faults", "standard cells", "macros", "area")
+            "wiring faults", "standard cells", "fill and tap cells", "macros", "area")
 
 
 def main(report_dir):
@@ -32,9 +32,9 @@ def main(report_dir):
             periods[fields[1]] = float(fields[2])
         elif re.fullmatch(r"path \S+ \S+ (setup|hold) (none|-?\d+(\.\d+)?( \S+ \S+)?)", line):
             slacks[(fields[1], fields[2], fields[3])] = None if fields[4] == "none" else float(fields[4])
-        elif re.fullmatch(r"(router drc violations|unrouted nets|wiring faults|standard cells|macros): \d+", line):
+        elif re.fullmatch(r"(router drc violations|unrouted nets|wiring faults|standard cells|fill and tap cells|macros): \d+", line):
             figures[line.split(":")[0]] = int(fields[-1])
-        elif re.fullmatch(r"area: cells [\d.]+ macros [\d.]+ core [\d.]+ die [\d.]+", line):
+        elif re.fullmatch(r"area: cells [\d.]+ fill [\d.]+ macros [\d.]+ core [\d.]+ die [\d.]+", line):
             figures["area"] = dict(zip(fields[1::2], map(float, fields[2::2])))
         else:
             errors.append(f"{summary.name}:{number}: unparsed: {line}")
@@ -82,7 +82,7 @@ def main(report_dir):
                 errors.append(f"{name}: {figures[name]}")
     if figures.get("parasitics", "flow") != "flow":
         errors.append(f"parasitics {figures['parasitics']}")
-    for name in ("standard cells", "macros"):
+    for name in ("standard cells", "fill and tap cells", "macros"):
         if name in figures:
             print(f"{name}: {figures[name]}")
     if "area" in figures:

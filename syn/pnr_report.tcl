@@ -77,11 +77,13 @@ foreach net [$block getNets] {
 note "unrouted nets: $unrouted"
 note "wiring faults: [check_wiring]"
 
-# Cells, macros and area, um^2
+# Cells, macros and area, um^2. Fill, decap and tap cells are counted apart.
 set dbu [$block getDefUnits]
 set cells 0
+set physical 0
 set macros 0
 set cell_area 0.0
+set physical_area 0.0
 set macro_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -89,6 +91,9 @@ foreach inst [$block getInsts] {
   if {[$master isBlock]} {
     incr macros
     set macro_area [expr {$macro_area + $area}]
+  } elseif {[$master getType] in {CORE_SPACER CORE_WELLTAP}} {
+    incr physical
+    set physical_area [expr {$physical_area + $area}]
   } else {
     incr cells
     set cell_area [expr {$cell_area + $area}]
@@ -97,8 +102,9 @@ foreach inst [$block getInsts] {
 set core [$block getCoreArea]
 set die [$block getDieArea]
 note "standard cells: $cells"
+note "fill and tap cells: $physical"
 note "macros: $macros"
-note [format "area: cells %.1f macros %.1f core %.1f die %.1f" $cell_area $macro_area \
-  [expr {[$core dx] / double($dbu) * [$core dy] / double($dbu)}] \
+note [format "area: cells %.1f fill %.1f macros %.1f core %.1f die %.1f" $cell_area $physical_area \
+  $macro_area [expr {[$core dx] / double($dbu) * [$core dy] / double($dbu)}] \
   [expr {[$die dx] / double($dbu) * [$die dy] / double($dbu)}]]
 close $summary
