@@ -37,9 +37,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
-# Repair times hold at WC alone: with a margin of 40 ps the worst hold slack
-# after routing was 41.9 ps at WC but -1.7 ps at BC, at a write-data pin of a
-# wc_rx_dispatch register file, and BC ran 30 to 48 ps below WC on every
-# clock. The margin therefore covers that difference as well.
+# Hold repair works on the worst corner, BC, with the parasitics of global
+# routing, and detailed routing took up to 14 ps off that on clean nets.
+# With 40 ps a write-data pin of a wc_rx_dispatch register file, whose
+# partner pins had router faults, still missed by 1.7 ps at BC. With 80 ps
+# every clock keeps at least 67 ps at BC, at the cost of about 50,000 hold
+# buffers and core setup slack going from 316 to 169 ps at WC.
 export HOLD_SLACK_MARGIN ?= 80
 export SETUP_SLACK_MARGIN ?= 0
