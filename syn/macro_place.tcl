@@ -32,9 +32,11 @@ set least_gap 6.0
 
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
-# M4 tracks of the platform, in database units
+# M4 and M5 tracks of the platform, in database units
 set m4_track_offset [expr {round(0.012 * $dbu)}]
 set m4_track_pitch [expr {round(0.048 * $dbu)}]
+set m5_track_offset [expr {round(0.012 * $dbu)}]
+set m5_track_pitch [expr {round(0.048 * $dbu)}]
 set core [$block getCoreArea]
 set core_left [expr {[$core xMin] / double($dbu)}]
 set core_right [expr {[$core xMax] / double($dbu)}]
@@ -210,3 +212,27 @@ foreach leader [lsort -unique [lmap {key value} [array get group] {set value}]] 
   }
 }
 puts "macros shifted off the M5 stripes: $moved"
+
+# Centre every pin between two M5 tracks. Where a track crossed a pin, the
+# router could place the pin's via on it, and the via's M4 cover came within
+# spacing of the rail beside the pin; with no track over the pin it comes in
+# on M4 and drops to M5 outside the macro. The move is under half a track.
+foreach macro $macros {
+  set inst [lindex $macro 0]
+  foreach iterm [$inst getITerms] {
+    if {[$iterm getSigType] eq "SIGNAL"} {
+      set pin [$iterm getBBox]
+      break
+    }
+  }
+  set centre [expr {([$pin xMin] + [$pin xMax]) / 2}]
+  set delta [expr {$m5_track_pitch / 2 - ($centre - $m5_track_offset) % $m5_track_pitch}]
+  if {$delta != 0} {
+    set location [$inst getLocation]
+    set status [$inst getPlacementStatus]
+    $inst setPlacementStatus PLACED
+    $inst setLocation [expr {[lindex $location 0] + $delta}] [lindex $location 1]
+    $inst setPlacementStatus $status
+  }
+  puts "macro [$inst getName]: pins centred between M5 tracks, moved by $delta dbu"
+}
