@@ -1,18 +1,13 @@
-# Shift the macros so that no M5 supply stripe runs along a pin edge
+# Shift the macros clear of the M5 supply stripes and the pins off the tracks
 #
 # The RAM macros have every pin on M4 along one edge, some of them level with
-# the macro's own M4 supply rails, and the router left spacing faults at two
-# such pins. We keep the M5 stripes, and the vias they drop onto the macro's
-# rails, at least a micron away from every pin edge, so the tracks in front
-# of the pins are the router's alone. The macro placer puts some macros back
-# to back, so macros that abut side by side move as one group. Moves are
-# whole multiples of the common pitch of the vertical tracks and the site, so
-# the pins stay on their tracks.
-#
-# A register file mirrored about the y axis (MY) got its pins' vias placed on
-# the pins themselves, and their M4 cover reached the macro's own rails, which
-# gave 463 spacing faults. Such a register file is turned to R180 instead,
-# which keeps its outline and its pins on the same side.
+# the macro's own M4 supply rails. We keep the M5 stripes, and the vias they
+# drop onto the macro's rails, at least a micron away from every pin edge, so
+# the tracks in front of the pins are the router's alone. The macro placer
+# puts some macros back to back, so macros that abut side by side move as one
+# group, by whole multiples of the common pitch of the vertical tracks and
+# the site. A last move of under half a track then centres the pins between
+# two M5 tracks.
 
 # Core grid M5 stripes of the platform's power grid, relative to the core's
 # left edge, in um: one pair every pitch, from offset to offset + width
@@ -32,9 +27,7 @@ set least_gap 6.0
 
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
-# M4 and M5 tracks of the platform, in database units
-set m4_track_offset [expr {round(0.012 * $dbu)}]
-set m4_track_pitch [expr {round(0.048 * $dbu)}]
+# M5 tracks of the platform, in database units
 set m5_track_offset [expr {round(0.012 * $dbu)}]
 set m5_track_pitch [expr {round(0.048 * $dbu)}]
 set core [$block getCoreArea]
@@ -68,35 +61,6 @@ set macros {}
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
-  }
-  if {[$inst getOrient] eq "MY" && [string match fakeregfile* [[$inst getMaster] getName]]} {
-    set box [$inst getBBox]
-    set left [$box xMin]
-    set bottom [$box yMin]
-    set status [$inst getPlacementStatus]
-    $inst setPlacementStatus PLACED
-    $inst setOrient R180
-    set location [$inst getLocation]
-    set box [$inst getBBox]
-    $inst setLocation [expr {[lindex $location 0] + $left - [$box xMin]}] \
-      [expr {[lindex $location 1] + $bottom - [$box yMin]}]
-
-    # Back onto the M4 tracks, which the pins leave when the macro is flipped
-    # upside down
-    foreach iterm [$inst getITerms] {
-      if {[$iterm getSigType] eq "SIGNAL"} {
-        set pin [$iterm getBBox]
-        break
-      }
-    }
-    set centre [expr {([$pin yMin] + [$pin yMax]) / 2}]
-    set offset [expr {($centre - $m4_track_offset) % $m4_track_pitch}]
-    if {$offset != 0} {
-      set location [$inst getLocation]
-      $inst setLocation [lindex $location 0] [expr {[lindex $location 1] + $m4_track_pitch - $offset}]
-    }
-    $inst setPlacementStatus $status
-    puts "macro [$inst getName]: turned from MY to R180, raised by [expr {($m4_track_pitch - $offset) % $m4_track_pitch}] dbu"
   }
   set box [$inst getBBox]
   set left [expr {[$box xMin] / double($dbu)}]
