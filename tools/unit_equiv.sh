@@ -6,7 +6,9 @@
 # so together they cover every unit and the top's own logic and wiring.
 # Without UNIT the units are the modules of the top's instances, but for
 # those also used inside another module, which stay with the top's logic.
-# EQUIV_PROVE may name a few of the units to prove alone.
+# EQUIV_PROVE may name a few of the units to prove alone. EQUIV_UNSET=chosen
+# lets registers that no reset sets power up as chosen after the reset, which
+# is a weaker claim, and the summary says so on each line.
 set -uo pipefail
 top=$1; filelist=$2; netlist=$(realpath "$3"); stages=$(realpath "$4"); out=$5; shift 5
 units=("$@")
@@ -94,6 +96,7 @@ for unit in ${EQUIV_PROVE:-${units[@]}}; do
     echo "control_rule: off"
     echo "crossings: best_effort"
     echo "hints: ['in/st']"
+    [ "${EQUIV_UNSET:-}" = chosen ] && echo "unset_registers: chosen_after_reset"
     echo "threads: ${EQUIV_THREADS:-2}"
     echo "report_json: 'report.json'"
     echo "budget_wall_s: $wall"
@@ -101,6 +104,7 @@ for unit in ${EQUIV_PROVE:-${units[@]}}; do
   (cd "$dir" && timeout $((wall + 120)) eqcheck --config job.yaml > eqcheck.log 2>&1)
   code=$?
   verdict=$(grep -o "Verdict: .*" "$dir/eqcheck.log" | cut -c1-160)
+  [ "${EQUIV_UNSET:-}" = chosen ] && verdict="(unset registers chosen after reset) $verdict"
   printf "%-16s %-8s %8s  %s\n" "$unit" "$code" $(($(date +%s) - start)) "${verdict:-no verdict in the log}" \
     | tee -a "$out/summary.txt"
   # Only exit 0 is a proof; 2 (no answer) and a time-out fail like a difference
