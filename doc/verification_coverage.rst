@@ -265,14 +265,18 @@ Continuous integration
 All of CI must stay under 10,000 CPU seconds, and ``make test`` alone took
 about 16,000 on the final tree, most of it in the chain and network runs. A
 chain run under Verilator is slower still, so the chain and network lists
-cannot join a coverage run in CI. The form we propose for CI is
-``make coverage-ci``: the unit lists, the formal-simulation list and the
-system list, 26 builds and 343 runs, with the same 90% thresholds and the same
-cover points. The chain and network runs stay in ``make test`` under the
-simulator, and the full ``make coverage`` runs outside CI.
+cannot join a coverage run in CI. The smaller form is ``make
+coverage-units``: the unit lists, the formal-simulation list and the system
+list, 26 builds and 343 runs, with the same 90% thresholds and the same cover
+points. The chain and network runs stay in ``make test`` under the simulator.
+Even this form does not fit: CI's other steps took about 9,000 CPU seconds on
+the final design (lint, elaboration, proofs, mutants and ``make test``), and
+the 26 Verilator builds alone take several thousand more. So neither form runs
+in CI, and coverage is measured by ``make coverage`` and ``make
+coverage-units`` outside it.
 
-The system testbench compiles every file of ``rtl/wc_gptp.f``, so the CI form
-counts the whole design. It can not hit the cover points that need the chain
+The system testbench compiles every file of ``rtl/wc_gptp.f``, so the smaller
+form counts the whole design. It can not hit the cover points that need the chain
 (the one-step lanes and fallbacks, the rollover in residence and the resets in
 mid-frame of the chain's reset tests), so it fails its target on them, as
 ``make coverage`` does while one-step relay is not built.
@@ -282,10 +286,10 @@ system list (one build, 27 runs, all passing under Verilator) took about 2,200
 CPU seconds, of which the build took about 1,420, on one job of the loaded
 machine. It reaches 75.4% of lines and 61.9% of branches and hits 14 of the 52
 cover point bins, so it fails its target. The unit and formal lists were not
-run together in the CI form, so the CPU seconds and the figure of the whole
+run together in that form, so the CPU seconds and the figure of the whole
 form are not measured. The last full run on an older design needed about 727 s
-of wall time on 8 cores for 23 builds, which suggests that the 26 builds of the
-CI form alone take several thousand CPU seconds.
+of wall time on 8 cores for 23 builds, which suggests that its 26 builds
+alone take several thousand CPU seconds.
 
 Results
 -------
