@@ -485,7 +485,7 @@ the sixteen short forms took about 15,000 CPU seconds together.
        network time. The five short forms took 4,840 CPU seconds one test a
        run in their last runs.
    * - ``net_servo_all`` (``make test-net-short``)
-     - 2,454 after five cases
+     - 3,803 after six cases
      - ``net_lock2`` passed (1,259 checks): A locked in its four domains at
        1.61 ms under background traffic, and over the 1 ms window the worst
        time error was 2.88 ns at A's pins and 2.76 ns on its bus, 5.93 ns at
@@ -497,9 +497,15 @@ the sixteen short forms took about 15,000 CPU seconds together.
        within 2.51 ns. ``net_rate_limit`` passed beside it (302 checks),
        servo model exact on 150 updates in all. The lock took 939 CPU
        seconds, the window 804, ``net_events`` 50, and ``net_pulses`` with
-       ``net_rate_limit`` 661 over 3.96 ms. The run was stopped in
-       ``net_step``, so ``net_step``, ``net_holdover`` and ``net_origin``
-       have no verdict from a suite yet.
+       ``net_rate_limit`` 661 over 3.96 ms. ``net_step`` failed (2,162
+       checks, one failed, 3,803 CPU seconds at its close): its steps, relock
+       (within 4.16 ns at B) and trim checks held, but the servo model was
+       off on B's rate by the old 10 ppm limit from the first update after
+       ``net_rate_limit``. The suite had set B up afresh there, which clears
+       its integral, while the model keeps the integral across a new
+       configuration. The suite now writes back only the two limits, which
+       has not been run. The run was stopped in ``net_holdover``, so
+       ``net_holdover`` and ``net_origin`` have no verdict from a suite yet.
 
 ``make test``'s network share is therefore ``net_servo`` (1,090 CPU seconds),
 ``net_bmca`` with its first three cases (1,586 CPU seconds, the figure of the

@@ -1029,10 +1029,15 @@
       allow_skip[1][0] = 0;
       last_k[1][0] = '{-1, -1, -1};
       bus_sampling[1] = 1;
+      // Only the limits go back: a full set-up would clear B's integral, which the servo
+      // model keeps across a new configuration
       if (rate >= 0) begin
         rate_limit = 439804651;
         step_threshold_ns = 1000;
-        servo_setup(1, 4'h1);
+        reg_write(1, SERVO + 16'(4 * 'h0C), 32'(step_threshold_ns));
+        reg_write(1, SERVO + 16'(4 * 'h0D), 32'(rate_limit));
+        servo_log($sformatf("config 1 %0d %0d %0d %0d %0d %0d", kp, ki, step_threshold_ns, rate_limit,
+                            lock_threshold_ns, LCLK_INC_RESET));
       end
     end
 
