@@ -17,6 +17,7 @@ lint:
 test:
 	BUILD_DIR=$(BUILD) dv/run_tests.sh
 
+# Long forms of the chain tests, and the single runs of the tests that chain_suite holds as cases
 test-long:
 	BUILD_DIR=$(BUILD)/long TEST_LIST=dv/top/tests_long.list dv/run_tests.sh
 
@@ -24,7 +25,7 @@ test-long:
 test-net:
 	BUILD_DIR=$(BUILD)/net TEST_LIST=dv/net/tests_long.list dv/run_tests.sh
 
-# Short forms of the network tests that make test leaves out
+# Both network suites in full and the short forms that have no suite
 test-net-short:
 	BUILD_DIR=$(BUILD)/netshort TEST_LIST=dv/net/tests_short.list dv/run_tests.sh
 

@@ -384,10 +384,11 @@ grandmaster. Settling waits are 1 ms, as in the short forms.
 Where the runs go
 ~~~~~~~~~~~~~~~~~
 
-``make test``, which CI runs, has room for about 3,000 CPU seconds of network
-runs, and the suites in full need several times that (see Results). It
-therefore runs the first cases of each suite, and ``make test-net-short``
-runs both suites in full with the short forms that have no suite.
+``make test``, which CI runs, has room for about 1,100 CPU seconds of network
+runs once the chain suites and the mutants are counted, and the suites in full
+need several times that (see Results). It therefore runs the first two cases
+of the servo suite, and ``make test-net-short`` runs both suites in full with
+the short forms that have no suite.
 
 .. list-table::
    :header-rows: 1
@@ -397,11 +398,9 @@ runs both suites in full with the short forms that have no suite.
      - Runs
      - Tests whose checks it makes
    * - ``make test``
-     - ``net_servo`` (cases ``net_lock2`` and ``net_events``), ``net_bmca``
-       (cases ``net_two_gm``, ``net_mixed`` and ``net_gm_loss``),
+     - ``net_servo`` (cases ``net_lock2`` and ``net_events``),
        ``net_bmca_model``
-     - ``net_lock2``, ``net_events``, ``net_two_gm``, ``net_mixed``,
-       ``net_gm_loss`` and the BMCA model
+     - ``net_lock2``, ``net_events`` and the BMCA model
    * - ``make test-net-short``
      - ``net_servo_all`` and ``net_bmca_all`` (every case), and the short
        forms of ``net_four_domains``, ``net_ring``, ``net_dr1`` (also from
@@ -414,7 +413,8 @@ runs both suites in full with the short forms that have no suite.
      - ``net_time_error``
      - four chained instances
 
-The checks of ``net_pulses``, ``net_rate_limit``, ``net_step``,
+The checks of ``net_two_gm``, ``net_mixed``, ``net_gm_loss``,
+``net_pulses``, ``net_rate_limit``, ``net_step``,
 ``net_holdover``, ``net_origin``, ``net_path_trace``,
 ``net_path_capacity``, ``net_four_domains``, ``net_ring``, ``net_dr1`` and
 ``net_neighbor`` are therefore made outside CI, in ``make test-net-short`` and
@@ -507,10 +507,12 @@ the sixteen short forms took about 15,000 CPU seconds together.
        has not been run. The run was stopped in ``net_holdover``, so
        ``net_holdover`` and ``net_origin`` have no verdict from a suite yet.
 
-``make test``'s network share is therefore ``net_servo`` (1,090 CPU seconds),
-``net_bmca`` with its first three cases (1,586 CPU seconds, the figure of the
-full run when ``net_gm_loss`` closed, which is where the shorter run ends) and
-``net_bmca_model`` (under one second): about 2,680 CPU seconds.
+``make test``'s network share is therefore ``net_servo`` (1,090 CPU seconds)
+and ``net_bmca_model`` (under one second). ``net_bmca`` with its first three
+cases (1,586 CPU seconds, the figure of the full run when ``net_gm_loss``
+closed) was in ``make test`` at first, but it did not fit the CI budget beside
+the chain suites, so its cases now run only in ``net_bmca_all`` of ``make
+test-net-short``.
 
 Earlier runs
 ~~~~~~~~~~~~

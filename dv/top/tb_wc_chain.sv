@@ -978,8 +978,9 @@ module tb_wc_chain;
       `GM.send_sync();
       #50us;
     end
-    // A's Sync arrives 1.1 us before the boundary and ends 0.35 us before it
-    launch = roll_a - 1100.0 - delay - 4.0;
+    // A's Sync arrives 0.95 us before the boundary and ends 0.2 us before it, so that even
+    // its fastest relay, about 0.3 us after its end, leaves after the boundary
+    launch = roll_a - 950.0 - delay - 4.0;
     call = launch - 7 * 8.0 - 8.0;
     if (call > $realtime) #(call - $realtime);
     `GM.send_sync(0, 700);
