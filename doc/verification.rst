@@ -165,9 +165,16 @@ Cable delays are drawn from 5 to 500 ns with up to 4 ns of asymmetry, and both
 LocalClocks are loaded a few milliseconds before a second boundary. Relays are
 checked from the moment the model has two timestamps of every port direction.
 
-Each chain test has a short form in ``dv/top/tests.list``, which ``make test``
-and CI run, and a long form in ``dv/top/tests_long.list`` (``make test-long``,
-plusarg ``+long``). Both make the same checks. The long form sends two to three
+Each chain test has a short form and a long form. ``make test`` and CI run
+the short forms as cases of two suites, which bring the chain up once and then
+run their cases in turn, each with its own verdict: ``chain_suite`` for the
+two-step tests and ``onestep_suite`` for the one-step tests. ``axis_cut``,
+``rollover``, ``e2e_randinit``, ``domain0_off``, ``pdelay_interval`` and
+``bfm_selftest`` run alone, because they need a bring-up of their own or, for
+``axis_cut``, failed once as a case (see the README's known issues). The
+single short runs of the suite cases and the long forms are in
+``dv/top/tests_long.list`` (``make test-long``, plusarg ``+long``). Both forms
+make the same checks. The long form sends two to three
 times as many Syncs (every test's count is given as short and long in
 ``tb_wc_chain``) and runs ``e2e`` on three seeds, so it measures the relay
 invariant, latency and hop error over more samples. A few tests save
@@ -183,7 +190,16 @@ the 2^-12 s timer slots after the reset, so B's ports send their first
 Pdelay_Req soon after they are enabled rather than up to an interval later.
 
 The tests whose names begin with ``onestep`` run with every master port of A
-and B set in ``ONE_STEP_ENABLE`` and a one-step grandmaster.
+and B set in ``ONE_STEP_ENABLE`` and a one-step grandmaster. In
+``onestep_suite`` they are cases, with four more: ``onestep_sequence_ids``
+(DR-10: nine one-step ports brought up at different times, every Sync
+one-step and no fallback), ``onestep_late_load`` (the second of two Syncs
+swept from 0 to 240 ns behind the first, so that its loads may come after the
+reference count; every Sync leaves correct or two-step with its Follow_Up),
+``onestep_latency_writes`` (DR-12: ``EGRESS_LATENCY`` written over and over
+during one-step relay, every write refused, and the new value taken once the
+port's one-step bit is cleared) and ``onestep_recovery`` (DR-11: one-step
+resumes on every port after the link-down and reset cases).
 
 .. list-table::
    :header-rows: 1
@@ -375,8 +391,14 @@ from the port path latencies:
      - worst 3.3 ns at A and 2.8 ns for B's hop alone (4.8 ns at B against the
        grandmaster), against 10 ns. With the latency registers at zero it was
        9 to 12.8 ns.
-   * - one-step relay, fallbacks and one-step latency
-     - not measured: the ``onestep`` tests wait for one-step in the design
+   * - one-step relay (``onestep_suite``)
+     - 1,133 one-step Syncs checked at the pins, worst 0.027 ns outside the
+       model's range, 114 frames starting in lane 0 and 92 in lane 4, 144
+       negative incoming corrections, 18 residences across a second, every
+       frame decoded by tshark with a good FCS
+   * - one-step relay latency to nine ports (``onestep_latency``)
+     - every port within 1.5 us of the SFD in; the core's share from the last
+       FCS byte in to the last ``tlast`` at most 419.3 ns, against 0.44 us
 
 The tests that fail are listed in ``dv/known_issues.list`` with their reason.
 
@@ -396,7 +418,12 @@ Running
 -------
 
 ``TEST_LIST=dv/top/tests.list BUILD_DIR=build/top dv/run_tests.sh`` runs the
-short forms and ``make test-long`` the long forms. The pcap checker needs
+suites and the single runs of ``make test``, and ``make test-long`` the long
+forms and the single short runs. A list line may name a suite's cases
+(``cases=a,b,c``). The runner passes them on as ``+cases=``, counts each
+``CASE PASS`` or ``CASE FAIL`` line of the log as an entry of its own, and
+fails a named case that has no verdict, so a run that stops early never shows
+fewer cases. The pcap checker needs
 tshark (Debian) and Scapy (PyPI). Each run dumps its frames and pcap into a
 folder of its own under ``build/top/dump``.
 
