@@ -392,10 +392,10 @@ from the port path latencies:
        grandmaster), against 10 ns. With the latency registers at zero it was
        9 to 12.8 ns.
    * - one-step relay (``onestep_suite``)
-     - 1,133 one-step Syncs checked at the pins, worst 0.027 ns outside the
-       model's range, 114 frames starting in lane 0 and 92 in lane 4, 144
-       negative incoming corrections, 18 residences across a second, every
-       frame decoded by tshark with a good FCS
+     - 1,126 one-step Syncs checked at the pins, worst 0.002 ns outside the
+       model's range, 110 frames starting in lane 0 and 89 in lane 4, one
+       fallback with its Follow_Up, 144 negative incoming corrections, every
+       frame decoded by tshark with a good FCS (seed 1, on the final design)
    * - one-step relay latency to nine ports (``onestep_latency``)
      - every port within 1.5 us of the SFD in; the core's share from the last
        FCS byte in to the last ``tlast`` at most 419.3 ns, against 0.44 us
