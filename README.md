@@ -166,7 +166,11 @@ reason in the SDC, and the crossings keep their one-period limits with no
 hold check. The RAM macros are shifted so that their pins sit between two M5
 tracks and no power stripe runs along a pin edge, which removed the router
 faults at the register-file pins of earlier layouts, and hold is repaired
-with an 80 ps margin. The flow took about 20 minutes on three threads.
+with an 80 ps margin. The flow took about 20 minutes on three threads. The
+layout figures come from the synthesis and layout steps of `make pnr` run on
+their own, and the proofs and netlist checks from its later steps run one by
+one. `make pnr` has not been run as a whole on this design, because its
+netlist chain test would take hours.
 
 ## Known issues
 
