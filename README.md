@@ -138,10 +138,10 @@ ideal clocks met setup after routing.
 | `wc_port_rx` flip-flops | 400 GMII, 800 XGMII | 396 GMII, 699 XGMII | `make synth` |
 | `wc_port_tx` flip-flops | 550 | 491 GMII, 509 XGMII in the product build (511 and 529 with the shim synthesized alone) | `make synth` |
 | Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_msg` 1,989 (2,000), `wc_csr` 1,773, `wc_bmca` 1,465, `wc_tio` 1,440, `wc_alu` 1,339, `wc_sync` 1,196 (1,200), `wc_rx_dispatch` 954, `wc_vclk` 936, `wc_pdelay` 733, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
-| Relayed correction against the reference model | within 1 ns | within 1 ns on every relayed Follow_Up (GM to A to B at 1G and 10G, `chain_suite`) and on every one of 1,126 one-step Syncs at the pins, whose worst was 0.002 ns outside the model's range; every one-step frame decoded by tshark with a good FCS | `make test` (`chain_suite`, `onestep_suite`) |
-| Relay latency to idle master ports | 1.5 us | two-step: 0.80 us 1G to 1G, 0.74 us 1G to 10G, 0.34 us 10G to 1G, 0.27 us 10G to 10G; one-step, 94-byte Sync in at 1G to nine one-step master ports at 1G and 10G: within 1.5 us on every port | `make test` (`latency` and `onestep_latency` cases) |
+| Relayed correction against the reference model | within 1 ns | within 1 ns on every one of 863 relayed Follow_Ups (GM to A to B at 1G and 10G, 198 negative incoming corrections, `chain_suite`) and on every one of 1,126 one-step Syncs at the pins, whose worst was 0.002 ns outside the model's range; every one-step frame decoded by tshark with a good FCS | `make test` (`chain_suite`, `onestep_suite`) |
+| Relay latency to idle master ports | 1.5 us | within 1.5 us on every idle port in the `latency` case of `chain_suite` (two-step) and the `onestep_latency` case of `onestep_suite` (a 94-byte one-step Sync in at 1G, nine one-step master ports at 1G and 10G); the single `latency` run on the design before one-step transmit gave 0.80 us 1G to 1G, 0.74 us 1G to 10G, 0.34 us 10G to 1G and 0.27 us 10G to 10G | `make test` (`chain_suite`, `onestep_suite`), `make test-long` (`latency`) |
 | Core share of the one-step relay to nine ports, last FCS byte in to last `tlast` | 0.44 us | worst 419.3 ns (the nine `tlast`s 282 to 411 ns after the FCS); of this, `wc_sync` takes 54 to 58 core cycles from the offer of the Sync to its one-step request, and `wc_msg` 109 to 116 cycles from the request to the last `tlast` | `make test` (`onestep_latency`), unit tests `sync_onestep_tx` and `msg_latency` |
-| Time error per hop at the egress pins, latency registers set from the port path latencies | 10 ns | worst 3.08 ns at A and 2.02 ns for B's hop alone (`e2e`); 3.27 ns and 2.79 ns in `latency` | `make test` (`chain_suite`) |
+| Time error per hop at the egress pins, latency registers set from the port path latencies | 10 ns | over every case of `chain_suite`, worst 3.65 ns at A and 3.50 ns for B's hop alone; in `onestep_relay` within 10 ns at every hop | `make test` (`chain_suite`, `onestep_suite`) |
 | Time error of a locked domain clock at the pins | 40 ns after four hops, 10 ns a hop | four instances (`net_time_error`, 8 ms after lock, oscillators near +50 and -50 ppm in turn): the last instance within 8.27 ns, the hops adding 2.83, 2.00, 1.16 and 2.28 ns (5,603 CPU seconds, on the design before one-step transmit); two instances (`net_lock2` case of `net_servo`): time bus worst 1.85 ns at B, 2.94 ns at B's pins | `make test-time`, `make test` |
 | One-step origination as grandmaster | originTimestamp plus correctionField is the domain time at the egress SFD | two instances, A grandmaster with one-step master ports: B's trigger edges within 2.30 ns of A's, 761 checks, 408 frames decoded (`net_origin_onestep`) | `make test-net` |
 | Servo against the double-precision model | within the tolerances of the servo specification | exact on every update of every network run that passed | `make test`, `make test-net` |
