@@ -777,6 +777,12 @@ messages involved. In short:
 - In an externally configured domain the role of a capable port is its
   ``DESIRED_ROLE``. ``ROLE_D`` follows a change of any input by one cycle.
 
+Announce and Signaling frames are never starved by other traffic. Once the
+BMCA unit asks for one on a port that is up and has a free transmit slot, the
+frame is built within 64 core cycles (142 ns), however many Sync, Follow_Up
+and Pdelay requests wait on the ports, and then streamed as the port's MAC
+takes it (transmit specification, Scheduling).
+
 Interrupt cause 2 is raised in the cycle ``ROLE_D`` changes. Cause 11 is raised
 when the grandmaster or the slave port of an enabled domain changes, and cause
 10 when a neighbor becomes gPTP-capable in a domain or its gPTP-capable
