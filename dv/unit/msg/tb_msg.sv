@@ -591,14 +591,24 @@ module tb_msg;
     cnt_ready = $urandom_range(99) < cnt_ready_pct;
   end
 
-  // One frame for tshark, with the fields it must decode; the dump format
-  // carries an FCS, which is not looked at
+  // FCS that the MAC appends, in wire order, since tshark checks it
+  function automatic string fcs_hex(input bytes_t data);
+    bit [31:0] crc = 32'hFFFF_FFFF;
+    foreach (data[i]) begin
+      crc = crc ^ 32'(data[i]);
+      for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+    end
+    crc = ~crc;
+    return $sformatf("%02x%02x%02x%02x", crc[7:0], crc[15:8], crc[23:16], crc[31:24]);
+  endfunction
+
+  // One frame for tshark, with the fields it must decode
   task automatic dump_bmca_frame(input int p, input bytes_t data);
     string hex;
     int length;
     hex = "";
     foreach (data[i]) hex = {hex, $sformatf("%02x", data[i])};
-    $fdisplay(bmca_dump, "frame %0d %0d 0 %0d %s00000000", bmca_sent, cyc * 2000, p, hex);
+    $fdisplay(bmca_dump, "frame %0d %0d 0 %0d %s%s", bmca_sent, cyc * 2000, p, hex, fcs_hex(data));
     length = {data[16], data[17]};
     if (data[14][3:0] == MSG_ANNOUNCE) begin
       $fdisplay(
@@ -2226,7 +2236,7 @@ module tb_msg;
     string line;
     hex = "";
     foreach (data[i]) hex = {hex, $sformatf("%02x", data[i])};
-    $fdisplay(os_dump, "frame %0d %0d 0 %0d %s00000000", os_dumped, cyc * 2000, p, hex);
+    $fdisplay(os_dump, "frame %0d %0d 0 %0d %s%s", os_dumped, cyc * 2000, p, hex, fcs_hex(data));
     line = $sformatf("expect %0d ptp.v2.messagetype=0 ptp.v2.messagelength=76", os_dumped);
     line = {line, $sformatf(" ptp.v2.flags.twostep=0 ptp.v2.domainnumber=%0d", data[18])};
     line = {line, $sformatf(" ptp.v2.sequenceid=%0d ptp.v2.correction.ns=0", {data[44], data[45]})};
