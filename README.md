@@ -147,7 +147,7 @@ ideal clocks met setup after routing.
 | Servo against the double-precision model | within the tolerances of the servo specification | exact on every update of every network run that passed | `make test`, `make test-net` |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain and network run decodes with the expected fields and a good FCS | `make test` |
 | Formal proofs | Sync and Follow_Up pairing, event-FIFO conservation, and the one-step slot protocol at two ports and two domains | every property proved: pairing and event FIFO by k-induction (depth 4) or PDR; of the slot protocol, one one-step Sync in flight per port, loads only into a free slot, load data held, loads of one Sync started together, a clear of a Sync in flight, a dropped completion clearing its slot and a withdrawn load kept stable, all by PDR without bound; the fallback of a Sync whose slot was not loaded by BMC to depth 37. Each property also runs as SVA in `make test`; 709 CPU seconds | `make formal` |
-| Mutants | 30, at most two waived | 73 rows: 69 killed, 4 proved equivalent (m20, m52, m402, m502, each proof rerun by `make mutants`), none waived; 1,208 CPU seconds | `make mutants` |
+| Mutants | 30, at most two waived | 73 rows: 68 killed, 4 proved equivalent (m20, m52, m402, m502, each proof rerun by `make mutants`), 1 waived (m601, see Known issues) | `make mutants` |
 | Line and branch coverage of the RTL | 90% | not met: 81.9% of lines and 71.9% of branches from the system and sync unit lists under Verilator, with 14 of the 52 cover point bins hit; the other lists were not run under Verilator on this design | `make coverage` |
 | CI time | half an hour on eight cores, under 10,000 CPU seconds | not yet measured end to end on this tree | `.ci/run` |
 | Layout, whole design | every net routed, no router DRC violation | met on the final design: every net routed, no open and no wiring fault, 0 router DRC violations; 240,600 standard cells and 12 RAM macros, cell area 25,952 um2 in a die of 78,378 um2 | `make pnr` |
@@ -229,6 +229,11 @@ Open items that are not test failures:
   10 ns hop budget is checked. The cases with grandmaster changes, resets and
   link downs disturb A's time on purpose, but which case gave this figure is
   not traced.
+- Mutant m601 survives and is waived: a port's one-step record in
+  `wc_msg_slots` that ended on another port's report instead of its own
+  still ends on its completion, which every msg test sends soon after the
+  report. A test that holds the completion back past the port's next
+  one-step Sync would catch it and is not written yet.
 - Mutant m40 lies in the shim's simulation-only invariant checker; it was
   drawn before the draw script skipped such code, and it stays in the table.
 - The unit test `sync_origin_anchor` does not catch a fault that takes the
