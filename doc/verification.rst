@@ -168,12 +168,14 @@ checked from the moment the model has two timestamps of every port direction.
 Each chain test has a short form and a long form. ``make test`` and CI run
 the short forms as cases of two suites, which bring the chain up once and then
 run their cases in turn, each with its own verdict: ``chain_suite`` for the
-two-step tests and ``onestep_suite`` for the one-step tests. ``axis_cut``,
-``rollover``, ``e2e_randinit``, ``domain0_off``, ``pdelay_interval`` and
-``bfm_selftest`` run alone, because they need a bring-up of their own or, for
-``axis_cut``, failed once as a case (see the README's known issues). The
-single short runs of the suite cases and the long forms are in
-``dv/top/tests_long.list`` (``make test-long``, plusarg ``+long``). Both forms
+two-step tests and ``onestep_suite`` for the one-step tests, beside
+``e2e_randinit`` and ``bfm_selftest``. ``axis_cut``, ``rollover``,
+``domain0_off`` and ``pdelay_interval`` need a bring-up of their own, and
+with them CI measured 11,839 CPU seconds against its budget of 10,000, so they
+run in ``make test-long`` with the single short runs of the suite cases and
+the long forms (``dv/top/tests_long.list``, plusarg ``+long``). ``axis_cut``
+also failed once as a case of ``chain_suite`` (see the README's known
+issues). Both forms
 make the same checks. The long form sends two to three
 times as many Syncs (every test's count is given as short and long in
 ``tb_wc_chain``) and runs ``e2e`` on three seeds, so it measures the relay

@@ -149,7 +149,7 @@ ideal clocks met setup after routing.
 | Formal proofs | Sync and Follow_Up pairing, event-FIFO conservation, and the one-step slot protocol at two ports and two domains | every property proved: pairing and event FIFO by k-induction (depth 4) or PDR; of the slot protocol, one one-step Sync in flight per port, loads only into a free slot, load data held, loads of one Sync started together, a clear of a Sync in flight, a dropped completion clearing its slot and a withdrawn load kept stable, all by PDR without bound; the fallback of a Sync whose slot was not loaded by BMC to depth 37. Each property also runs as SVA in `make test`; 709 CPU seconds | `make formal` |
 | Mutants | 30, at most two waived | 73 rows: 68 killed, 4 proved equivalent (m20, m52, m402, m502, each proof rerun by `make mutants`), 1 waived (m601, see Known issues) | `make mutants` |
 | Line and branch coverage of the RTL | 90% | not met: 81.9% of lines and 71.9% of branches from the system and sync unit lists under Verilator, with 14 of the 52 cover point bins hit; the other lists were not run under Verilator on this design | `make coverage` |
-| CI time | half an hour on eight cores, under 10,000 CPU seconds | not yet measured end to end on this tree | `.ci/run` |
+| CI time | half an hour on eight cores, under 10,000 CPU seconds | not met: the last run in a clean clone with an empty HOME took 41 minutes and 11,839 CPU seconds on a machine shared with a proof run (`make test` 10,082, the proofs 708, the mutants about 1,000); `chain_suite` (2,579 CPU seconds, 41 minutes of wall time) sets the end. Four chain tests with a bring-up of their own (2,507 CPU seconds) then moved to `make test-long`, which by the same run's figures leaves about 9,330; that form has not been run end to end. That run's `make test` also failed 9 msg unit runs on a testbench fault since fixed (their frame dumps carried no FCS, which the pcap check now reads); the msg list and the msg mutant rows were rerun after the fix | `.ci/run` |
 | Layout, whole design | every net routed, no router DRC violation | met on the final design: every net routed, no open and no wiring fault, 0 router DRC violations; 240,600 standard cells and 12 RAM macros, cell area 25,952 um2 in a die of 78,378 um2 | `make pnr` |
 | Setup and hold after routing, WC and BC | no negative slack | met on every clock at both corners: core setup 86 ps at WC and 732 ps at BC, hold 130 ps and 69 ps; GMII and XGMII setup at least 1,615 ps, hold at least 69 ps at BC (hold repair margin 80 ps) | `make pnr` |
 | Routed netlist equal to the RTL | proved | routed netlist proved equal to the synthesized netlist; the proof of the RTL unit by unit against a netlist that keeps every module's ports, and of that netlist against the synthesized one, was not finished on this design, so not shown | `make pnr` |
@@ -202,11 +202,17 @@ Open items that are not test failures:
   `net_step`; `net_holdover` and `net_origin` have no verdict from a suite
   yet, and the long network forms have not been rerun since the suites were
   built or since one-step transmit was built.
-- `axis_cut` runs on its own in `make test`: as a case of `chain_suite`
-  (on an earlier model) it failed on a Pdelay follow-up lost at its cut,
-  which looks like the testbench's 1 us exclusion margin and is not traced.
-  The single runs of the other chain tests moved to `make test-long`, and
-  their checks run as cases of `chain_suite`.
+- The chain tests `axis_cut`, `rollover`, `domain0_off` and
+  `pdelay_interval` run outside CI, in `make test-long`. Each needs a
+  bring-up of its own, and with them in `make test` CI measured 11,839 CPU
+  seconds. Their cases R2-2 and R2-4 keep unit tests in CI (`msg_link_down`,
+  `dispatch_pdelay_domain0_off`), and the one-step residence across a second
+  stays in `onestep_suite`. All four passed in that run. As a case of
+  `chain_suite`, on an earlier model, `axis_cut` failed on a Pdelay follow-up
+  lost at its cut, which looks like the testbench's 1 us exclusion margin and
+  is not traced, so it is not a case of the suite. The single runs of the
+  other chain tests moved to `make test-long`, and their checks run as cases
+  of `chain_suite`.
 - `wc_sync` tells the report of a one-step port from a two-step one by the
   port's `ONE_STEP_ENABLE` bit, so the bit must not change while a Sync of
   the port is in flight (sync relay specification, Limits).
