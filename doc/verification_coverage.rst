@@ -269,9 +269,10 @@ cannot join a coverage run in CI. The smaller form is ``make
 coverage-units``: the unit lists, the formal-simulation list and the system
 list, 26 builds and 343 runs, with the same 90% thresholds and the same cover
 points. The chain and network runs stay in ``make test`` under the simulator.
-Even this form does not fit: CI's other steps took about 9,000 CPU seconds on
-the final design (lint, elaboration, proofs, mutants and ``make test``), and
-the 26 Verilator builds alone take several thousand more. So neither form runs
+Even this form does not fit. CI's other steps took 11,839 CPU seconds on the
+final design (lint, elaboration, proofs, mutants and ``make test``), and
+about 9,300 once four chain tests moved out of ``make test``, while the 26
+Verilator builds alone take several thousand more. So neither form runs
 in CI, and coverage is measured by ``make coverage`` and ``make
 coverage-units`` outside it.
 
