@@ -152,7 +152,7 @@ ideal clocks met setup after routing.
 | CI time | half an hour on eight cores, under 10,000 CPU seconds | not met: the last run in a clean clone with an empty HOME took 41 minutes and 11,839 CPU seconds on a machine shared with a proof run (`make test` 10,082, the proofs 708, the mutants about 1,000); `chain_suite` (2,579 CPU seconds, 41 minutes of wall time) sets the end. Four chain tests with a bring-up of their own (2,507 CPU seconds) then moved to `make test-long`, which by the same run's figures leaves about 9,330; that form has not been run end to end. That run's `make test` also failed 9 msg unit runs on a testbench fault since fixed (their frame dumps carried no FCS, which the pcap check now reads); the msg list and the msg mutant rows were rerun after the fix | `.ci/run` |
 | Layout, whole design | every net routed, no router DRC violation | met on the final design: every net routed, no open and no wiring fault, 0 router DRC violations; 240,600 standard cells and 12 RAM macros, cell area 25,952 um2 in a die of 78,378 um2 | `make pnr` |
 | Setup and hold after routing, WC and BC | no negative slack | met on every clock at both corners: core setup 86 ps at WC and 732 ps at BC, hold 130 ps and 69 ps; GMII and XGMII setup at least 1,615 ps, hold at least 69 ps at BC (hold repair margin 80 ps) | `make pnr` |
-| Routed netlist equal to the RTL | proved | routed netlist proved equal to the synthesized netlist; the proof of the RTL unit by unit against a netlist that keeps every module's ports, and of that netlist against the synthesized one, was not finished on this design, so not shown | `make pnr` |
+| Routed netlist equal to the RTL | proved | not met. The routed netlist is proved equal to the synthesized netlist. The RTL is proved unit by unit, each unit with the top's logic and wiring and the other units as black boxes, against a netlist synthesized to keep every module's ports: 12 of 13 units proved (9 to 96 s each), `wc_rx_dispatch` without an answer in 569 s. The proof that this netlist equals the synthesized one gave no answer in 1,684 s, so the chain from the RTL to the routed netlist is not closed | `make pnr` |
 | Synthesized netlist from unknown state | every control output known after reset | known in every one of 2,000 core cycles after reset (`tb_gate_reset`, on the final design) | `make pnr` |
 | Synthesized netlist, one top-level test | passes | not run: the one-step chain test on two netlists needs about 2 ms of simulated time, which did not fit the time we had | `make pnr` |
 
@@ -249,7 +249,12 @@ Open items that are not test failures:
   2^41 cycles, about 81 minutes) is checked only by the unit test; a holdover
   of hours, or one re-anchor slot of 2^26 cycles, has not been simulated at
   the pins.
+- Equivalence of the routed netlist to the RTL is not shown: `wc_rx_dispatch`
+  and the link between the netlist that keeps module ports and the
+  synthesized netlist gave no answer (above). The next step is a longer
+  budget for those two proofs, or `wc_rx_dispatch` split one level down.
+- `make pnr` does not pass as a whole, so release 1.0 is not declared.
 - The shims' slot accumulators and the XGMII receive front end miss by up to
   0.87 ns with ideal clocks before repair. They meet by the estimate, and the
-  earlier routed layout met setup everywhere, but the slot accumulators were
-  never laid out before this design.
+  routed layout of the final design meets setup on every clock at both
+  corners.
