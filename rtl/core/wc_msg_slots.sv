@@ -18,105 +18,105 @@ module wc_msg_slots
     parameter type slot_t = wc_onestep_slot_t,
     localparam int unsigned NP = CFG.num_ports
 ) (
-    input  logic                                  clk,
+    input  logic                                        clk,
     // Waiver: rst_n also disables the assertions
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                  rst_n,
+    input  logic                                        rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // Waiver: only one_step_enable, domain_number and egress_latency are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wc_regs_t                              regs,
+    input  wc_regs_t                                    regs,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [      NP-1:0]               port_up,
-    input  wc_role_vec_t                          port_role,
-    input  logic     [ COUNT_W-1:0]               count,
+    input  logic         [        NP-1:0]               port_up,
+    input  wc_role_vec_t                                port_role,
+    input  logic         [   COUNT_W-1:0]               count,
     // The held one-step Sync request
-    input  logic                                  sync_tx_valid,
+    input  logic                                        sync_tx_valid,
     // Waiver: only the mask, domain and the one-step body are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  tx_req_t                               sync_tx,
+    input  tx_req_t                                     sync_tx,
     /* verilator lint_on UNUSEDSIGNAL */
     // Request handling in wc_msg_pending: start applies the request to the
     // ports it does not load, flag_set sets a loaded port's one-step flag,
     // take takes the request
-    input  logic                                  start_ok,
-    output logic                                  start,
-    output logic     [      NP-1:0]               start_load,
-    output logic                                  take,
-    output logic     [      NP-1:0]               flag_set,
-    output logic     [DOMAIN_W-1:0]               load_domain,
+    input  logic                                        start_ok,
+    output logic                                        start,
+    output logic         [        NP-1:0]               start_load,
+    output logic                                        take,
+    output logic         [        NP-1:0]               flag_set,
+    output logic         [  DOMAIN_W-1:0]               load_domain,
     // Sync requests applied: the ports whose Sync flag of req_domain they set
     // or cleared, which withdraws or replaces a one-step Sync there
-    input  logic                                  req_valid,
-    input  logic     [DOMAIN_W-1:0]               req_domain,
-    input  logic     [      NP-1:0]               req_ports,
+    input  logic                                        req_valid,
+    input  logic         [  DOMAIN_W-1:0]               req_domain,
+    input  logic         [        NP-1:0]               req_ports,
     // Picks, builds and streams
-    input  logic                                  pick_valid,
+    input  logic                                        pick_valid,
     // Waiver: a pick is named by its port and one-step mark, a completion
     // by its kind and domain, a report by port, kind and domain, and a read
     // gives the next Sync sequenceId
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_t                                  pick_job,
-    input  logic                                  build_abort,
-    input  logic                                  build_two_step,
-    input  logic     [  PORT_W-1:0]               done_port,
-    input  logic     [      NP-1:0]               sync_tlast,
+    input  job_t                                        pick_job,
+    input  logic                                        build_abort,
+    input  logic                                        build_two_step,
+    input  logic         [    PORT_W-1:0]               done_port,
+    input  logic         [        NP-1:0]               sync_tlast,
     // Completions and routed reports
-    input  logic     [      NP-1:0]               cpl_valid,
-    input  logic     [      NP-1:0][         7:0] cpl_tag,
+    input  logic         [        NP-1:0]               cpl_valid,
+    input  logic         [        NP-1:0][         7:0] cpl_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [      NP-1:0]               cpl_dropped,
+    input  logic         [        NP-1:0]               cpl_dropped,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rpt_t                                  rpt,
+    input  rpt_t                                        rpt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                  sync_rpt_valid,
-    input  logic                                  sync_rpt_ready,
+    input  logic                                        sync_rpt_valid,
+    input  logic                                        sync_rpt_ready,
     // The Sync of one_step_domain[p] on port p is built and streamed one-step
-    output logic     [      NP-1:0]               one_step,
-    output logic     [      NP-1:0][DOMAIN_W-1:0] one_step_domain,
+    output logic         [        NP-1:0]               one_step,
+    output logic         [        NP-1:0][DOMAIN_W-1:0] one_step_domain,
     // Context RAM: the sequenceId reads
-    output ram_op_t                               ram_op,
-    input  logic                                  ram_grant,
-    input  logic                                  ram_rsp_valid,
+    output ram_op_t                                     ram_op,
+    input  logic                                        ram_grant,
+    input  logic                                        ram_rsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic     [CTX_DATA_W-1:0]             ram_rdata,
+    input  logic         [CTX_DATA_W-1:0]               ram_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
     // Transmit shims
-    output logic     [      NP-1:0]               slot_valid,
-    output slot_t    [      NP-1:0]               slot,
-    input  logic     [      NP-1:0]               slot_ready,
-    input  logic     [      NP-1:0]               slot_busy,
-    output logic     [      NP-1:0]               slot_clear
+    output logic         [        NP-1:0]               slot_valid,
+    output slot_t        [        NP-1:0]               slot,
+    input  logic         [        NP-1:0]               slot_ready,
+    input  logic         [        NP-1:0]               slot_busy,
+    output logic         [        NP-1:0]               slot_clear
 );
 
   typedef enum logic [2:0] {
-    OS_IDLE = 3'd0,   // no one-step Sync of ours in the shim
-    OS_READ = 3'd1,   // chosen for the load, sequenceId not yet read
-    OS_ISSUED = 3'd2, // sequenceId read in flight
-    OS_WAIT = 3'd3,   // sequenceId held, waiting for the other reads
-    OS_LOAD = 3'd4,   // slot_valid, waiting for slot_ready
-    OS_FLAG = 3'd5,   // slot answered, one-step Sync flag pending
-    OS_BUILD = 3'd6,  // picked, until its tlast is taken
-    OS_SENT = 3'd7    // sent to the MAC, until its report or completion
+    OS_IDLE   = 3'd0,  // no one-step Sync of ours in the shim
+    OS_READ   = 3'd1,  // chosen for the load, sequenceId not yet read
+    OS_ISSUED = 3'd2,  // sequenceId read in flight
+    OS_WAIT   = 3'd3,  // sequenceId held, waiting for the other reads
+    OS_LOAD   = 3'd4,  // slot_valid, waiting for slot_ready
+    OS_FLAG   = 3'd5,  // slot answered, one-step Sync flag pending
+    OS_BUILD  = 3'd6,  // picked, until its tlast is taken
+    OS_SENT   = 3'd7   // sent to the MAC, until its report or completion
   } os_state_e;
 
-  os_state_e [NP-1:0]               state;
-  logic      [NP-1:0][DOMAIN_W-1:0] domain;
-  logic      [NP-1:0][        15:0] sequence_id;
+  os_state_e           [NP-1:0]               state;
+  logic                [NP-1:0][DOMAIN_W-1:0] domain;
+  logic                [NP-1:0][        15:0] sequence_id;
 
   // Waiver: the reserved bits of the body are not used
   /* verilator lint_off UNUSEDSIGNAL */
-  wc_tx_body_onestep_t body;
+  wc_tx_body_onestep_t                        body;
   /* verilator lint_on UNUSEDSIGNAL */
   assign body = wc_tx_body_onestep_t'(sync_tx.body);
 
   // The held request and whether its ports can take a slot
-  logic                 one_step_request;
-  logic                 loading;
+  logic               one_step_request;
+  logic               loading;
   logic [COUNT_W-1:0] lead;
-  logic                 too_late;
-  logic [NP-1:0]        eligible;
-  logic                 holding;
+  logic               too_late;
+  logic [     NP-1:0] eligible;
+  logic               holding;
 
   assign one_step_request = sync_tx_valid && sync_tx.kind == TXK_SYNC && !sync_tx.cancel &&
       body.one_step;
@@ -238,8 +238,7 @@ module wc_msg_slots
             port_role[domain[p]][p] != ROLE_MASTER;
         // abandoned by the builder, built two-step after all, or the port went down
         OS_BUILD:
-        clear[p] = !port_up[p] ||
-            ((build_abort || build_two_step) && 32'(done_port) == p);
+        clear[p] = !port_up[p] || ((build_abort || build_two_step) && 32'(done_port) == p);
         // dropped by the MAC, so the shim never saw it
         OS_SENT: clear[p] = !port_up[p] || (same_domain_cpl && cpl_dropped[p]);
         default: clear[p] = 1'b0;
@@ -268,9 +267,9 @@ module wc_msg_slots
     end else begin
       for (int p = 0; p < NP; p++) begin
         // Waiver: the serial is not compared
-      /* verilator lint_off UNUSEDSIGNAL */
-      wc_tag_t tag;
-      /* verilator lint_on UNUSEDSIGNAL */
+        /* verilator lint_off UNUSEDSIGNAL */
+        wc_tag_t tag;
+        /* verilator lint_on UNUSEDSIGNAL */
         tag = wc_tag_t'(cpl_tag[p]);
         unique case (state[p])
           OS_IDLE: begin
@@ -328,9 +327,13 @@ module wc_msg_slots
 
   // Every load of a request starts in the same cycle
   a_loads_together :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (loads_on & ~$past(loads_on)) != '0 |-> ($past(loads_on) == '0 && (loads_on & ~$past(loads_on)) ==
-      loads_on));
+  assert property (@(posedge clk) disable iff (!rst_n) (loads_on & ~$past(
+      loads_on
+  )) != '0 |-> ($past(
+      loads_on
+  ) == '0 && (loads_on & ~$past(
+      loads_on
+  )) == loads_on));
 
   // The request is held until every load has answered or been given up
   a_request_held :
@@ -349,12 +352,16 @@ module wc_msg_slots
 
     a_slot_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        state[p] == OS_LOAD && !slot_ready[p] |=> $stable(slot[p]) || state[p] != OS_LOAD);
+        state[p] == OS_LOAD && !slot_ready[p] |=> $stable(
+        slot[p]
+    ) || state[p] != OS_LOAD);
 
     // a given-up load may still be answered, while the port is down
     a_answer_in_load :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slot_ready[p] |-> state[p] == OS_LOAD || !port_up[p] || $past(!port_up[p]) || gave_up);
+        slot_ready[p] |-> state[p] == OS_LOAD || !port_up[p] || $past(
+        !port_up[p]
+    ) || gave_up);
   end
 `endif
 
