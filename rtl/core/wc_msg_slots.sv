@@ -216,6 +216,7 @@ module wc_msg_slots
 
   // Record of each port's one-step Sync
   logic [NP-1:0] clear;
+  logic [NP-1:0] sync_cpl;
 
   always_comb begin
     for (int p = 0; p < NP; p++) begin
@@ -223,9 +224,8 @@ module wc_msg_slots
       /* verilator lint_off UNUSEDSIGNAL */
       wc_tag_t tag;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic    same_domain_cpl;
       tag = wc_tag_t'(cpl_tag[p]);
-      same_domain_cpl = cpl_valid[p] && tag.kind == TXK_SYNC && tag.domain == domain[p];
+      sync_cpl[p] = cpl_valid[p] && tag.kind == TXK_SYNC && tag.domain == domain[p];
       clear[p] = 1'b0;
       unique case (state[p])
         // a load whose port went down is cleared after its answer or give-up,
@@ -240,7 +240,7 @@ module wc_msg_slots
         OS_BUILD:
         clear[p] = !port_up[p] || ((build_abort || build_two_step) && 32'(done_port) == p);
         // dropped by the MAC, so the shim never saw it
-        OS_SENT: clear[p] = !port_up[p] || (same_domain_cpl && cpl_dropped[p]);
+        OS_SENT: clear[p] = !port_up[p] || (sync_cpl[p] && cpl_dropped[p]);
         default: clear[p] = 1'b0;
       endcase
       slot_clear[p] = clear[p];
@@ -266,11 +266,6 @@ module wc_msg_slots
       sequence_id <= '0;
     end else begin
       for (int p = 0; p < NP; p++) begin
-        // Waiver: the serial is not compared
-        /* verilator lint_off UNUSEDSIGNAL */
-        wc_tag_t tag;
-        /* verilator lint_on UNUSEDSIGNAL */
-        tag = wc_tag_t'(cpl_tag[p]);
         unique case (state[p])
           OS_IDLE: begin
             if (start_load[p]) begin
@@ -280,7 +275,7 @@ module wc_msg_slots
           end
           // its report, a completion or a clear ends it
           OS_SENT: begin
-            if (clear[p] || (cpl_valid[p] && tag.kind == TXK_SYNC && tag.domain == domain[p]) ||
+            if (clear[p] || sync_cpl[p] ||
                 (sync_rpt_valid && sync_rpt_ready && 32'(rpt.port) == p &&
                  rpt.kind == TXK_SYNC && rpt.domain == domain[p])) begin
               state[p] <= OS_IDLE;
