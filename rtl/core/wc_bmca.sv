@@ -469,19 +469,18 @@ module wc_bmca
       if (restart_take_flag) restart_pending[restart_domain][restart_port] <= 1'b0;
 
       if (top_evt_valid && top_evt_ready) top_evt_valid <= 1'b0;
+      // Dispatch has counted the message as received, so only a discard gives an event
       if (sig_take) begin
-        top_evt_valid <= 1'b1;
         top_evt.port <= rx_port;
         top_evt.msg_type <= MSG_SIGNALING;
+        top_evt.kind <= CNT_DISCARD;
         if (!rx_port_up) begin
-          top_evt.kind   <= CNT_DISCARD;
+          top_evt_valid  <= 1'b1;
           top_evt.reason <= RSN_NOT_CAPABLE;
         end else if (!tlv_ok) begin
-          top_evt.kind   <= CNT_DISCARD;
+          top_evt_valid  <= 1'b1;
           top_evt.reason <= RSN_TYPE;
         end else begin
-          top_evt.kind <= CNT_RX;
-          top_evt.reason <= RSN_NONE;
           restart_pending[rx_domain][rx_port] <= rx_signal_ok;
           if (!rx_neighbor && rx_signal_ok) begin
             neighbor_irq <= 1'b1;

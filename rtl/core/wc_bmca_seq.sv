@@ -485,10 +485,10 @@ module wc_bmca_seq
 
         S_IDLE: begin
           if (idle_rx_discard || idle_rx_external) begin
-            evt_valid <= 1'b1;
+            evt_valid <= idle_rx_discard;
             evt.port <= rx_port;
             evt.msg_type <= MSG_ANNOUNCE;
-            evt.kind <= idle_rx_discard ? CNT_DISCARD : CNT_RX;
+            evt.kind <= CNT_DISCARD;
             evt.reason <= rx_reason;
             if (ext_store) begin
               refresh_valid <= 1'b1;
@@ -542,11 +542,6 @@ module wc_bmca_seq
             state <= S_IDLE;
           end else if (rx_resources) begin
             state <= S_IDLE;
-            evt_valid <= 1'b1;
-            evt.port <= job_port;
-            evt.msg_type <= MSG_ANNOUNCE;
-            evt.kind <= CNT_RX;
-            evt.reason <= RSN_NONE;
             if (rx_superior || rx_repeated) begin
               restart_valid  <= 1'b1;
               restart.kind   <= TMR_ANNOUNCE_RX_TIMEOUT;
