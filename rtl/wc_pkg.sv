@@ -283,7 +283,8 @@ package wc_pkg;
     logic [15:0] ref_id;
     wc_raw_ts_t tx_ts;
     logic dropped;
-    logic fallback;
+    // twoStepFlag of the frame as it left the shim
+    logic two_step;
   } wc_tx_rpt_t;
 
   typedef struct packed {

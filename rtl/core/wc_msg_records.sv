@@ -135,25 +135,24 @@ module wc_msg_records
   // The chosen port's stamp, selected over the ports
   stamp_t               stamp_sel;
   logic   [NUM_REC-1:0] stamp_row;
-  logic   stamp_need_rpt;
-  logic   stamp_one_step_port;
+  logic                 stamp_need_rpt;
 
   always_comb begin
     {stamp_found, stamp_port} = round_robin(MAX_PORTS'(stamp_valid), rr_next, NP);
     stamp_sel = '0;
-    stamp_one_step_port = 1'b0;
     stamp_row = '0;
     for (int p = 0; p < NP; p++) begin
       logic here;
       here = 32'(stamp_port) == p;
-      stamp_sel = stamp_sel | (stamp[p] & {$bits(stamp_t){here}});
-      stamp_one_step_port = stamp_one_step_port | (regs.one_step_enable[p] && here);
+      stamp_sel = stamp_sel | (stamp[p] & {$bits(stamp_t) {here}});
       stamp_row = stamp_row | (need_rpt[p] & {NUM_REC{here}});
     end
     stamp_known = stamp_record(stamp_sel, stamp_rec);
     stamp_general = stamp_sel.msg_type inside {MSG_ANNOUNCE, MSG_SIGNALING};
     stamp_need_rpt = 1'b0;
-    for (int r = 0; r < NUM_REC; r++) stamp_need_rpt = stamp_need_rpt | (stamp_row[r] && 32'(stamp_rec) == r);
+    for (int r = 0; r < NUM_REC; r++) begin
+      stamp_need_rpt = stamp_need_rpt | (stamp_row[r] && 32'(stamp_rec) == r);
+    end
     stamp_lookup = stamp_known && stamp_need_rpt;
 
     drop_found = 1'b0;
@@ -173,24 +172,24 @@ module wc_msg_records
   // Stage: the item whose record word is being read. Its port, record and
   // stamp fields go straight into the report register, which is idle whenever
   // an item is taken, so the stamp is not copied twice.
-  logic                  stage_two_step;
-  logic                  stage_drop;
-  logic     [PORT_W-1:0] stage_port;
-  rec_idx_t              stage_rec;
-  logic                  stage_match;
-  logic     [      15:0] record_seq;
-  logic     [      15:0] record_ref;
-  logic                  guard_write;
-  logic                  take_stamp;
-  logic                  take_drop;
-  logic                  skip_stamp;
+  logic                    stage_drop;
+  logic                    stage_bad;
+  logic     [  PORT_W-1:0] stage_port;
+  rec_idx_t                stage_rec;
+  logic                    stage_match;
+  logic     [        15:0] record_seq;
+  logic     [        15:0] record_ref;
+  logic                    guard_write;
+  logic                    take_stamp;
+  logic                    take_drop;
+  logic                    skip_stamp;
 
   // The stage port's state, selected over the ports
-  logic                stage_need_rpt;
-  logic [NUM_REC-1:0]  stage_row;
-  logic [SERIAL_W-1:0] stage_epoch;
-  logic                stage_stale;
-  logic                stamp_stale;
+  logic                    stage_need_rpt;
+  logic     [ NUM_REC-1:0] stage_row;
+  logic     [SERIAL_W-1:0] stage_epoch;
+  logic                    stage_stale;
+  logic                    stamp_stale;
 
   always_comb begin
     stage_need_rpt = 1'b0;
@@ -206,7 +205,9 @@ module wc_msg_records
       stage_stale = stage_stale | (stale[p] && here);
       stamp_stale = stamp_stale | (stale[p] && 32'(stamp_port) == p);
     end
-    for (int r = 0; r < NUM_REC; r++) stage_need_rpt = stage_need_rpt | (stage_row[r] && 32'(stage_rec) == r);
+    for (int r = 0; r < NUM_REC; r++) begin
+      stage_need_rpt = stage_need_rpt | (stage_row[r] && 32'(stage_rec) == r);
+    end
   end
 
   assign stage_drop = rpt.dropped;
@@ -235,7 +236,7 @@ module wc_msg_records
     endcase
     stage_match = stage_valid && !stage_drop && ram_rsp_valid && stage_need_rpt &&
         record_seq == rpt.sequence_id;
-    guard_write = stage_match && stage_rec < rec_idx_t'(REC_FUP) && stage_two_step;
+    guard_write = stage_match && stage_rec < rec_idx_t'(REC_FUP) && rpt.two_step;
   end
 
   // RAM access: the lookup read, then the guard update of a two-step Sync
@@ -345,7 +346,7 @@ module wc_msg_records
     if (!rst_n) begin
       rr_next <= '0;
       stage_valid <= 1'b0;
-      stage_two_step <= 1'b0;
+      stage_bad <= 1'b0;
       port_up_q <= '0;
       stale <= '0;
       epoch <= '0;
@@ -367,7 +368,9 @@ module wc_msg_records
         rec_idx_t index;
         index = take_drop ? drop_rec : stamp_rec;
         stage_valid <= 1'b1;
-        stage_two_step <= stamp_sel.two_step;
+        // A Sync that the shim marked bad left with none of its flags set
+        stage_bad <= !take_drop && stamp_sel.msg_type == MSG_SYNC && !stamp_sel.two_step &&
+            !stamp_sel.one_step_done && !stamp_sel.fallback;
         rpt.port <= take_drop ? drop_port : stamp_port;
         rpt.domain <= rec_domain(index);
         rpt.kind <= rec_kind(index);
@@ -375,10 +378,9 @@ module wc_msg_records
         rpt.tx_ts.count <= take_drop ? '0 : stamp_sel.ts_count;
         rpt.tx_ts.lane <= take_drop ? '0 : stamp_sel.ts_lane;
         rpt.dropped <= take_drop;
-        // A Sync that left two-step from a one-step port is routed as a
-        // fallback, whether the shim fell back or it was sent two-step at once
-        rpt.fallback <= !take_drop && (stamp_sel.fallback ||
-            (stamp_sel.msg_type == MSG_SYNC && stamp_sel.two_step && stamp_one_step_port));
+        // The frame's own mode goes to the owner, so that the Follow_Up of a
+        // Sync never depends on ONE_STEP_ENABLE as it is when the report comes
+        rpt.two_step <= !take_drop && stamp_sel.two_step;
       end else if (stage_valid && ram_rsp_valid) begin
         stage_valid <= 1'b0;
       end
@@ -408,6 +410,13 @@ module wc_msg_records
         nrec_evt.kind <= CNT_DISCARD;
         nrec_evt.reason <= RSN_NO_RECORD;
         nrec_irq <= 1'b1;
+      end else if (stage_valid && ram_rsp_valid && stage_match && stage_bad) begin
+        // The same event register counts a matched Sync that no receiver takes
+        nrec_evt_valid <= 1'b1;
+        nrec_evt.port <= stage_port;
+        nrec_evt.msg_type <= 4'(MSG_SYNC);
+        nrec_evt.kind <= CNT_DISCARD;
+        nrec_evt.reason <= RSN_ONESTEP_MISMATCH;
       end else if (nrec_evt_ack) begin
         nrec_evt_valid <= 1'b0;
       end

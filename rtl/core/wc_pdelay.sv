@@ -48,7 +48,7 @@ module wc_pdelay
 
     input logic rpt_valid,
     // verilator lint_off UNUSEDSIGNAL
-    // Reports for us never carry a domain or the one-step fallback flag.
+    // Reports for us carry no domain, and their twoStepFlag is not needed.
     input tx_rpt_t rpt,
     // verilator lint_on UNUSEDSIGNAL
     output logic rpt_ready,

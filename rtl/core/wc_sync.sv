@@ -53,10 +53,7 @@ module wc_sync
     input  logic       tx_ready,
 
     input  logic       rpt_valid,
-    // Waiver: the shim fallback flag concerns one-step only
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wc_tx_rpt_t rpt,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic       rpt_ready,
 
     output logic     alu_req_valid,
@@ -163,7 +160,7 @@ module wc_sync
   logic                                job_stamped         [JOBS];
   logic                                job_port_end        [JOBS];
   logic                                job_slot_sent       [JOBS];
-  logic                                job_owner           [JOBS];
+  logic                                record_waiting      [  NP] [ND];
   logic                                job_prepare         [JOBS];
   logic               [ MAX_PORTS-1:0] job_prepare_mask    [JOBS];
   logic                                job_fup_done        [JOBS];
@@ -239,7 +236,7 @@ module wc_sync
       .job_stamped         (job_stamped),
       .job_port_end        (job_port_end),
       .job_slot_sent       (job_slot_sent),
-      .job_owner           (job_owner),
+      .record_waiting      (record_waiting),
       .job_prepare         (job_prepare),
       .job_prepare_mask    (job_prepare_mask),
       .job_fup_done        (job_fup_done),
@@ -307,7 +304,7 @@ module wc_sync
       .job_stamped        (job_stamped),
       .job_port_end       (job_port_end),
       .job_slot_sent      (job_slot_sent),
-      .job_owner          (job_owner),
+      .record_waiting     (record_waiting),
       .job_prepare        (job_prepare),
       .job_prepare_mask   (job_prepare_mask),
       .job_fup_done       (job_fup_done),
@@ -442,8 +439,7 @@ module wc_sync
   assign tx_onestep_body = wc_tx_body_onestep_t'(tx.body);
 
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx.kind == TXK_SYNC &&
-      !tx.cancel && tx_onestep_body.one_step |-> tx.port_mask != '0 &&
-      (tx.port_mask & ~regs.one_step_enable) == '0);
+      !tx.cancel && tx_onestep_body.one_step |-> tx.port_mask != '0);
 
 `ifndef SYNTHESIS
   // At most one Follow_Up per port for each relayed Sync

@@ -43,10 +43,7 @@ module wc_sync_control
     input  logic        tmr_set_ready,
 
     input  logic       rpt_valid,
-    // Waiver: the shim fallback flag concerns one-step only
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wc_tx_rpt_t rpt,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic       rpt_ready,
 
     output logic        cnt_valid,
@@ -71,10 +68,10 @@ module wc_sync_control
     input  logic                               job_stamped        [JOBS],
     input  logic                               job_port_end       [JOBS],
     input  logic                               job_slot_sent      [JOBS],
-    input  logic                               job_owner          [JOBS],
     input  logic                               job_prepare        [JOBS],
     input  logic               [MAX_PORTS-1:0] job_prepare_mask   [JOBS],
     input  logic                               job_fup_done       [JOBS],
+    input  logic                               record_waiting     [  NP][ND],
     output logic                               txq_valid,
     output wc_sync_tx_entry_t                  txq_head,
     input  logic                               txq_pop,
@@ -238,10 +235,9 @@ module wc_sync_control
       .one_step_held       (one_step_held),
       .one_step_enable     (one_step_enable),
       .count               (count),
-      .job_owner           (job_owner),
+      .record_waiting      (record_waiting),
       .job_prepare         (job_prepare),
       .gm_self             (gm_self_vector),
-      .job_port            (job_port),
       .job_domain          (job_domain),
       .gm_pending          (gm_pending),
       .sync_timeout_pending(sync_timeout_pending),
@@ -379,6 +375,7 @@ module wc_sync_control
       .job_prepare         (job_prepare),
       .job_slot_mask       (job_prepare_mask),
       .job_fup_done        (job_fup_done),
+      .record_waiting      (record_waiting),
       .slave_port          (slave_port),
       .slave_valid         (slave_valid),
       .held_sequence       (held_sequence),

@@ -55,6 +55,7 @@ module wc_sync_domains
     input logic                 job_prepare     [JOBS],
     input logic [MAX_PORTS-1:0] job_slot_mask   [JOBS],
     input logic                 job_fup_done    [JOBS],
+    input logic                 record_waiting  [  NP][ND],
 
     // Domain state
     output logic              [PORT_W-1:0] slave_port          [ND],
@@ -144,7 +145,7 @@ module wc_sync_domains
         // ports still waiting are released when a prepare ends without one
         if (job_prepare[j] && !job_stale[j]) begin
           for (int p = 0; p < NP; p++) begin
-            if (pd_state[p][job_domain[j]] == PD_BUSY && one_step_enable[p]) begin
+            if (record_waiting[p][job_domain[j]]) begin
               if (job_slot_sent[j] && job_slot_mask[j][p]) pd_state[p][job_domain[j]] <= PD_SENT;
               if (job_port_end[j]) pd_state[p][job_domain[j]] <= PD_IDLE;
             end

@@ -43,10 +43,10 @@ module wc_sync_jobs
     output logic                               job_stamped        [JOBS],
     output logic                               job_port_end       [JOBS],
     output logic                               job_slot_sent      [JOBS],
-    output logic                               job_owner          [JOBS],
     output logic                               job_prepare        [JOBS],
     output logic               [MAX_PORTS-1:0] job_prepare_mask   [JOBS],
     output logic                               job_fup_done       [JOBS],
+    output logic                               record_waiting     [  NP][ND],
     output logic                               servo_valid,
 
     // Follow_Up terms of the loaded domain
@@ -124,6 +124,7 @@ module wc_sync_jobs
   localparam int unsigned TX_SOURCE_W = $clog2(TX_SOURCES);
 
   logic                                job_busy         [JOBS];
+  logic                                job_owner        [JOBS];
   wc_sync_job_kind_e                   job_kind         [JOBS];
   logic                                job_live         [JOBS];
   logic                                job_uses_context [JOBS];
@@ -192,9 +193,24 @@ module wc_sync_jobs
     end
   end
 
+  // A busy record that no port job holds waits for the prepare of its domain.
+  // We tell the two apart by the jobs, not by ONE_STEP_ENABLE, which software
+  // may change while the relay runs.
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d < ND; d++) begin
+        record_waiting[p][d] = pd_state[p][d] == PD_BUSY;
+        for (int j = 0; j < JOBS; j++) begin
+          if (job_owner[j] && job_port[j] == PORT_W'(p) && job_domain[j] == DOMAIN_W'(d)) begin
+            record_waiting[p][d] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Job liveness against the current domain state. A prepare holds no record
   // of its own, and the ports it serves are those still waiting for it.
-
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
       job_record_busy[j] = 1'b0;
@@ -204,7 +220,7 @@ module wc_sync_jobs
             !job_tx_one_step[j]) begin
           job_record_busy[j] = 1'b1;
         end
-        job_slot_mask[j][p] = pd_state[p][job_domain[j]] == PD_BUSY && regs.one_step_enable[p];
+        job_slot_mask[j][p] = record_waiting[p][job_domain[j]];
       end
     end
   end

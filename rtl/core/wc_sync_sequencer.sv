@@ -26,10 +26,9 @@ module wc_sync_sequencer
     input logic                              one_step_held       [  ND],
     input logic              [MAX_PORTS-1:0] one_step_enable,
     input logic              [  COUNT_W-1:0] count,
-    input logic                              job_owner           [JOBS],
+    input logic                              record_waiting      [  NP][ND],
     input logic                              job_prepare         [JOBS],
     input logic                              gm_self             [  ND],
-    input logic              [   PORT_W-1:0] job_port            [JOBS],
     input logic              [ DOMAIN_W-1:0] job_domain          [JOBS],
     input logic                              gm_pending          [  ND],
     input logic                              sync_timeout_pending[  ND],
@@ -67,10 +66,7 @@ module wc_sync_sequencer
     output logic       rx_one_step,
 
     input  logic       rpt_valid,
-    // Waiver: the shim fallback flag concerns one-step only
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wc_tx_rpt_t rpt,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic       rpt_ready,
     output logic       report_match,
     output logic       report_ends,
@@ -106,7 +102,6 @@ module wc_sync_sequencer
   logic                           pair_write_done;
   logic           [MAX_PORTS-1:0] two_step_mask;
   logic                           prepare_wait         [NP][ND];
-  logic                           report_one_step;
   logic           [MAX_PORTS-1:0] origin_two_step_mask;
 
   assign rx_domain = rx.domain;
@@ -271,19 +266,10 @@ module wc_sync_sequencer
     end
     report_match = report_match && rpt.kind == TXK_SYNC && 32'(rpt_domain) < ND &&
         rpt.ref_id == held_sequence[rpt_domain];
-    // A Sync requested one-step that left one-step ends its relay without a
-    // Follow_Up. Every Sync of a grandmaster domain is requested one-step on
-    // its one-step ports.
-    report_one_step = 1'b0;
-    for (int p = 0; p < NP; p++) begin
-      for (int d = 0; d < ND; d++) begin
-        if (rpt_port == PORT_W'(p) && rpt_domain == DOMAIN_W'(d) &&
-            (one_step_held[d] || !slave_valid[d]) && one_step_enable[p]) begin
-          report_one_step = 1'b1;
-        end
-      end
-    end
-    report_ends = rpt.dropped || (report_one_step && !rpt.fallback);
+    // A Sync that left one-step ends its relay without a Follow_Up. The frame's
+    // own flag decides, because ONE_STEP_ENABLE may have changed since the
+    // request.
+    report_ends = rpt.dropped || !rpt.two_step;
     rpt_ready = running && sequencer == SQ_IDLE && !sequencer_claim &&
         (!report_match || report_ends || free_found);
     report_start = rpt_valid && rpt_ready && report_match && !report_ends;
@@ -295,13 +281,8 @@ module wc_sync_sequencer
     for (int d = 0; d < ND; d++) begin
       prepare_any[d] = 1'b0;
       for (int p = 0; p < NP; p++) begin
-        prepare_wait[p][d] = pd_state[p][d] == PD_BUSY && one_step_enable[p] &&
+        prepare_wait[p][d] = record_waiting[p][d] &&
             (one_step_held[d] || (!slave_valid[d] && gm_self[d]));
-        for (int j = 0; j < JOBS; j++) begin
-          if (job_owner[j] && job_port[j] == PORT_W'(p) && job_domain[j] == DOMAIN_W'(d)) begin
-            prepare_wait[p][d] = 1'b0;
-          end
-        end
         if (prepare_wait[p][d]) prepare_any[d] = 1'b1;
       end
       for (int j = 0; j < JOBS; j++) begin
