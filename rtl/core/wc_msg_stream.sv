@@ -4,8 +4,10 @@
 // odd ones in bank 1, so each bank gives one read a cycle to one port by
 // round robin. A read is issued when the port's output register is empty or the
 // MAC was ready in the previous cycle, and a beat that arrives while the register
-// is still full is dropped and read again. A frame whose first beat has been
-// offered always runs to tlast, and its slot stays sent until its count event is taken.
+// is still full is dropped and read again. The beat's tlast, tkeep and tag are
+// loaded into the output register with it, so every m_axis output comes straight
+// from a flop. A frame whose first beat has been offered always runs to tlast, and
+// its slot stays sent until its count event is taken.
 module wc_msg_stream
   import wc_pkg::*;
   import wc_msg_pkg::*;
@@ -77,12 +79,21 @@ module wc_msg_stream
   logic        [NP-1:0]               last_accept;
   rec_idx_t    [NP-1:0]               head_rec;
   logic        [NP-1:0][  BEAT_W-1:0] head_beats;
-  rec_idx_t    [NP-1:0]               out_rec;
-  logic        [NP-1:0][  BEAT_W-1:0] out_beats;
-  logic        [NP-1:0][         7:0] out_path;
   wc_tx_kind_e [NP-1:0]               head_kind;
+  logic        [NP-1:0][DOMAIN_W-1:0] head_domain;
   logic        [NP-1:0]               path_beat;
   logic        [NP-1:0][SERIAL_W-1:0] stream_serial;
+
+  // Output register fields beside tdata. Every frame has an even length, so
+  // tkeep bytes 0 and 1 are always kept and each higher pair of keep bits is
+  // driven by one flop.
+  localparam int unsigned KEEP_PAIRS = 3;
+
+  logic        [NP-1:0]                 load_last;
+  logic        [NP-1:0][           7:0] load_keep;
+  logic        [NP-1:0][KEEP_PAIRS-1:0] keep_pairs;
+  wc_tx_kind_e [NP-1:0]                 tag_kind;
+  logic        [NP-1:0][  DOMAIN_W-1:0] tag_domain;
 
   always_comb begin
     for (int p = 0; p < NP; p++) begin
@@ -93,23 +104,23 @@ module wc_msg_stream
       slot_free[p] = slot_state[p][0] == SLOT_FREE || slot_state[p][1] == SLOT_FREE;
       head_rec[p] = slot_rec[p][stream_slot[p]];
       head_kind[p] = rec_kind(head_rec[p]);
-      head_beats[p] = slot_beats(head_rec[p], path_len[rec_domain(head_rec[p])]);
+      head_domain[p] = rec_domain(head_rec[p]);
+      head_beats[p] = slot_beats(head_rec[p], path_len[head_domain[p]]);
       path_beat[p] = head_kind[p] == TXK_ANNOUNCE && beat[p] >= BEAT_W'(ANNOUNCE_SLOT_BEATS);
       inflight[p] = (arrive_valid[0] && 32'(arrive_port[0]) == p) ||
           (arrive_valid[1] && 32'(arrive_port[1]) == p) ||
           (arrive_valid[2] && 32'(arrive_port[2]) == p);
       started[p] = beat[p] != '0;
-      // The outputs take the frame from the head register, which holds the
-      // streaming slot whenever tvalid is high, to keep the slot states off
-      // the late output path
-      out_rec[p] = slot_rec[p][head[p]];
-      out_path[p] = path_len[rec_domain(out_rec[p])];
-      out_beats[p] = slot_beats(out_rec[p], out_path[p]);
-      m_axis_tlast[p] = m_axis_tvalid[p] && beat[p] == out_beats[p];
+
+      // Last flag and keep of the beat that arrives next
+      load_last[p] = beat[p] + 1'b1 == head_beats[p];
+      load_keep[p] = load_last[p] ? slot_last_keep(head_rec[p], path_len[head_domain[p]]) : 8'hFF;
+
       // The read must not wait on tready, which is a late input. We guess from its
-      // last value and drop the beat if the guess was wrong.
+      // last value and drop the beat if the guess was wrong. No read follows the
+      // last beat, which is held with tlast until it is taken.
       issue_ok[p] = slot_state[p][stream_slot[p]] == SLOT_READY &&
-          beat[p] < head_beats[p] && !inflight[p] &&
+          !(m_axis_tvalid[p] && m_axis_tlast[p]) && !inflight[p] &&
           (!m_axis_tvalid[p] || ready_seen[p]) && (started[p] || port_up[p]);
       last_accept[p] = m_axis_tvalid[p] && m_axis_tready[p] && m_axis_tlast[p];
       sync_tlast[p] = last_accept[p] && head_rec[p] >= rec_idx_t'(REC_ONE_STEP);
@@ -118,7 +129,7 @@ module wc_msg_stream
     end
   end
 
-  // Bank read arbitration
+  // Bank read arbitration; each bank resumes after the port it served last
   logic [1:0][     PORT_W-1:0] rr_next;
   logic [1:0]                  bank_re;
   logic [1:0][     PORT_W-1:0] bank_port;
@@ -129,7 +140,8 @@ module wc_msg_stream
     for (int b = 0; b < 2; b++) begin
       logic [MAX_PORTS-1:0] want;
       logic                 port_slot;
-      logic [BEAT_W-1:0]    port_beat;
+      logic [   BEAT_W-1:0] port_beat;
+      rr_next[b] = (32'(arrive_port[b]) >= NP - 1) ? '0 : arrive_port[b] + 1'b1;
       want = '0;
       for (int p = 0; p < NP; p++) want[p] = issue_ok[p] && !path_beat[p] && beat[p][0] == b[0];
       {bank_re[b], bank_port[b]} = round_robin(want, rr_next[b], NP);
@@ -161,8 +173,8 @@ module wc_msg_stream
     for (int p = 0; p < NP; p++) begin
       logic here;
       here = 32'(path_port) == p;
-      pt_rd_domain = pt_rd_domain | (rec_domain(head_rec[p]) & {DOMAIN_W{here}});
-      pt_rd_beat   = pt_rd_beat | (8'(beat[p] - BEAT_W'(ANNOUNCE_SLOT_BEATS)) & {8{here}});
+      pt_rd_domain = pt_rd_domain | (head_domain[p] & {DOMAIN_W{here}});
+      pt_rd_beat = pt_rd_beat | (8'(beat[p] - BEAT_W'(ANNOUNCE_SLOT_BEATS)) & {8{here}});
     end
     for (int d = 0; d < ND; d++) begin
       pt_busy[d] = 1'b0;
@@ -194,16 +206,12 @@ module wc_msg_stream
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_next <= '0;
       arrive_valid <= '0;
-      arrive_port <= '0;
+      arrive_port  <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         arrive_valid[b] <= bank_re[b];
-        arrive_port[b]  <= bank_port[b];
-        if (bank_re[b]) begin
-          rr_next[b] <= (32'(bank_port[b]) == NP - 1) ? '0 : bank_port[b] + 1'b1;
-        end
+        if (bank_re[b]) arrive_port[b] <= bank_port[b];
       end
       arrive_valid[2] <= pt_rd_valid && pt_rd_ready;
       arrive_port[2]  <= path_port;
@@ -239,7 +247,11 @@ module wc_msg_stream
       ready_seen <= '0;
       m_axis_tvalid <= '0;
       m_axis_tdata <= '0;
+      m_axis_tlast <= '0;
+      keep_pairs <= '1;
       stream_serial <= '0;
+      tag_kind <= '0;
+      tag_domain <= '0;
     end else begin
       ready_seen <= m_axis_tready;
       for (int p = 0; p < NP; p++) begin
@@ -253,6 +265,10 @@ module wc_msg_stream
           beat[p] <= beat[p] + 1'b1;
           m_axis_tvalid[p] <= 1'b1;
           m_axis_tdata[p] <= arrive_data[p];
+          m_axis_tlast[p] <= load_last[p];
+          tag_kind[p] <= head_kind[p];
+          tag_domain[p] <= head_domain[p];
+          for (int i = 0; i < KEEP_PAIRS; i++) keep_pairs[p][i] <= load_keep[p][2*i+2];
         end
 
         if (cancel[p] || last_accept[p]) beat[p] <= '0;
@@ -261,6 +277,16 @@ module wc_msg_stream
   end
 
   // Slot bookkeeping
+  rec_idx_t reserve_rec;
+
+  always_comb begin
+    if (reserve_job.one_step) begin
+      reserve_rec = rec_idx_t'(REC_ONE_STEP) + rec_idx_t'(reserve_job.domain);
+    end else begin
+      reserve_rec = rec_index(reserve_job.kind, reserve_job.domain);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_state <= '0;
@@ -281,9 +307,7 @@ module wc_msg_stream
 
       if (reserve_valid) begin
         slot_state[reserve_job.port][reserve_job.slot] <= SLOT_BUILDING;
-        slot_rec[reserve_job.port][reserve_job.slot] <= reserve_job.one_step ?
-            rec_idx_t'(REC_ONE_STEP) + rec_idx_t'(reserve_job.domain) :
-            rec_index(reserve_job.kind, reserve_job.domain);
+        slot_rec[reserve_job.port][reserve_job.slot]   <= reserve_rec;
       end
       if (commit_valid) slot_state[done_port][done_slot] <= SLOT_READY;
       if (commit_valid && done_two_step) slot_rec[done_port][done_slot] <= done_rec;
@@ -291,11 +315,13 @@ module wc_msg_stream
     end
   end
 
-  // Outputs from the streaming slot, stable while tvalid is high
+  // Outputs wired from the output register
   always_comb begin
     for (int p = 0; p < NP; p++) begin
-      m_axis_tkeep[p] = m_axis_tlast[p] ? slot_last_keep(out_rec[p], out_path[p]) : 8'hFF;
-      m_axis_tuser[p] = {rec_kind(out_rec[p]), rec_domain(out_rec[p]), stream_serial[p]};
+      m_axis_tkeep[p] = {
+        {2{keep_pairs[p][2]}}, {2{keep_pairs[p][1]}}, {2{keep_pairs[p][0]}}, 2'b11
+      };
+      m_axis_tuser[p] = {tag_kind[p], tag_domain[p], stream_serial[p]};
     end
   end
 
@@ -329,6 +355,19 @@ module wc_msg_stream
     a_one_sent :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(slot_state[p][0] == SLOT_SENT && slot_state[p][1] == SLOT_SENT));
+
+    a_keep_pairs :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load[p] |-> load_keep[p] == {{2{load_keep[p][6]}}, {2{load_keep[p][4]}},
+                                     {2{load_keep[p][2]}}, 2'b11});
+
+    a_last_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_tvalid[p] |-> m_axis_tlast[p] == (beat[p] == head_beats[p]));
+
+    a_tag_streams :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_tvalid[p] |-> m_axis_tuser[p][7:3] == {head_kind[p], head_domain[p]});
 
     a_head_streams :
     assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid[p] |-> head[p] == stream_slot[p]);
