@@ -6,7 +6,8 @@ as black boxes become instances of the same boxes in the netlist's top, named
 as REF names them, and their modules are left out, so eqcheck compares them at
 their pins. Every instance of the top that is a box in REF must be found in
 the netlist with a module of the same unit. With --units it lists the units
-of the netlist's top that can be boxed.
+of the netlist's top that can be boxed. With --apart it writes one unit as a
+top of its own, with what it reaches.
 """
 import re
 import sys
@@ -98,9 +99,43 @@ def list_units(netlist_path, top):
     return 0
 
 
+def apart(netlist_path, name, out_path):
+    """One unit and the modules below it. The unit must have one instance in
+    the netlist and a module without a parameter suffix, so that its RTL with
+    the default parameters is the golden."""
+    text = open(netlist_path).read()
+    instance = r"^\s*(\\\S+|[\w$]+)\s+(?:\\\S+ |[A-Za-z_][\w$]*)\s*\("
+    modules = {}
+    for match in re.finditer(r"^module\s+(\\\S+|[\w$]+)\s*\(.*?^endmodule\s*$", text, re.M | re.S):
+        modules[match.group(1).lstrip("\\")] = match.group(0)
+    copies = [module for body in modules.values() for module in re.findall(instance, body, re.M)
+              if unit(module) == name]
+    if copies != [name]:
+        sys.exit(f"{name} is not one instance of a module of that name: {', '.join(copies) or 'none'}")
+    keep = []
+    pending = [name]
+    while pending:
+        module = pending.pop()
+        if module in keep:
+            continue
+        keep.append(module)
+        for child in re.findall(instance, modules[module], re.M):
+            child = child.lstrip("\\")
+            if child in modules and child not in keep:
+                pending.append(child)
+    with open(out_path, "w") as out:
+        for module in keep:
+            out.write(modules[module] + "\n\n")
+    print(f"{name} apart, {len(keep)} modules kept")
+    return 0
+
+
 if __name__ == "__main__":
     if len(sys.argv) == 4 and sys.argv[1] == "--units":
         sys.exit(list_units(sys.argv[2], sys.argv[3]))
+    if len(sys.argv) == 5 and sys.argv[1] == "--apart":
+        sys.exit(apart(*sys.argv[2:]))
     if len(sys.argv) != 5:
-        sys.exit("usage: box_units.py NETLIST REF TOP OUT | box_units.py --units NETLIST TOP")
+        sys.exit("usage: box_units.py NETLIST REF TOP OUT | box_units.py --units NETLIST TOP"
+                 " | box_units.py --apart NETLIST UNIT OUT")
     sys.exit(main(*sys.argv[1:]))

@@ -78,8 +78,10 @@ join() { local IFS=,; echo "$*"; }
   echo "report_json: 'report.json'"
   echo "budget_wall_s: $wall"
 } > "$out/job.yaml"
+start=$(date +%s)
 (cd "$out" && timeout $((wall + 120)) eqcheck --config job.yaml > eqcheck.log 2>&1)
 status=$?
+echo "exit $status after $(($(date +%s) - start)) s"
 grep -o "Verdict: .*" "$out/eqcheck.log" | cut -c1-300 || echo "no verdict in the log"
 # Only exit 0 is a proof; 2 (no answer) and a time-out fail like a difference
 exit $status

@@ -24,4 +24,8 @@ grep -q "^Path from" "$out/estimate.txt" || { echo "no path in the layout estima
   grep -o "\[FLOW-040\].*" "$out/synth.log"; grep "^Path from" "$out/estimate.txt"; } | tee -a "$out/report.txt"
 [ -s "$out/clocks.txt" ] || { echo "no per-clock timing report"; exit 1; }
 { echo "worst path into each clock (ideal clocks, wires by fan-out, before repair):"; paste -d ' ' - - < "$out/clocks.txt"; } | tee -a "$out/report.txt"
+# A top with AXI4-Stream outputs gets the worst path to each group, cell by cell
+if [ -s "$out/outputs.txt" ]; then
+  { echo "worst path to each group of AXI4-Stream outputs (ideal clocks, wires by fan-out):"; cat "$out/outputs.txt"; } | tee -a "$out/report.txt"
+fi
 exit $status

@@ -33,14 +33,10 @@ foreach file $files {
 foreach macro $macros { read_liberty $lib_dir/$macro.lib }
 
 read_rtl -top $top {*}$files
-# For the proof of the RTL unit by unit (SYNTH_IN_PLACE set), every module
-# keeps the ports of its text and no logic crosses them. That costs timing,
-# so the layout takes the netlist without it.
-if {[info exists env(SYNTH_IN_PLACE)]} {
-  set_keep_hierarchy -all -in_place
-} else {
-  set_keep_hierarchy -all
-}
+# Every module keeps the ports of its text and no logic crosses them, so the
+# RTL can be proved against this netlist unit by unit and the layout takes
+# the very netlist whose units are proved
+set_keep_hierarchy -all -in_place
 set_design_rules -same_polarity
 # The netlist is the same at any thread count
 set_thread_count [expr {[info exists env(SYNTH_THREADS)] ? $env(SYNTH_THREADS) : 8}]
@@ -59,4 +55,16 @@ foreach clock [get_clocks *] {
   puts $handle "clock [get_name $clock]"
   close $handle
   report_checks -path_delay max -format end -to $clock >> $out/clocks.txt
+}
+
+# Worst path to each group of AXI4-Stream outputs, which the MAC takes
+# straight from flops
+close [open $out/outputs.txt w]
+foreach group {m_axis_tvalid m_axis_tdata m_axis_tkeep m_axis_tlast m_axis_tuser} {
+  set ports [get_ports -quiet ${group}*]
+  if {[llength $ports] == 0} { continue }
+  set handle [open $out/outputs.txt a]
+  puts $handle "outputs $group"
+  close $handle
+  report_checks -path_delay max -format full -to $ports >> $out/outputs.txt
 }

@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # unit_equiv.sh TOP FILELIST NETLIST STAGES OUTDIR [UNIT...]: proves a netlist
-# whose modules keep their ports (synth.tcl with SYNTH_IN_PLACE) equal to the
-# RTL one unit at a time. Each proof takes the top with every instance of one
+# whose modules keep their ports, as synth.tcl writes it, equal to the RTL one
+# unit at a time. Each proof takes the top with every instance of one
 # unit as built and all other units as black boxes, compared at their pins,
 # so together they cover every unit and the top's own logic and wiring.
 # Without UNIT the units are the modules of the top's instances, but for
 # those also used inside another module, which stay with the top's logic.
+# EQUIV_APART names units proved as tops of their own, with their ports free,
+# and boxed in every other proof, which so covers their wiring.
 # EQUIV_PROVE may name a few of the units to prove alone. EQUIV_UNSET=chosen
 # lets registers that no reset sets power up as chosen after the reset, which
 # is a weaker claim, and the summary says so on each line.
@@ -40,11 +42,22 @@ for unit in ${EQUIV_PROVE:-${units[@]}}; do
   for other in "${units[@]}"; do
     [ "$other" = "$unit" ] || boxes+=(--blackbox "$other")
   done
+  apart=0
+  [[ " ${EQUIV_APART:-} " == *" $unit "* ]] && apart=1
   start=$(date +%s)
 
   # Reference with the other units boxed, one box per set of parameters, and
-  # the netlist cut to match
-  if ! gatesyn ref --top "$top" --ignore-assertions --boxes-by-parameters "${boxes[@]}" \
+  # the netlist cut to match, or the unit alone
+  if [ $apart -eq 1 ]; then
+    proof_top=$unit
+    ref_args=(--top "$unit")
+    cut=(--apart "$netlist" "$unit" "$dir/in/net.v")
+  else
+    proof_top=$top
+    ref_args=(--top "$top" --boxes-by-parameters "${boxes[@]}")
+    cut=("$netlist" "$dir/in/ref.v" "$top" "$dir/in/net.v")
+  fi
+  if ! gatesyn ref "${ref_args[@]}" --ignore-assertions \
       --findings "$dir/in/ref.findings" "${macro_libs[@]}" -o "$dir/in/ref.v" -f "$filelist" \
       > "$dir/ref.log" 2>&1; then
     tail -5 "$dir/ref.log"
@@ -52,13 +65,14 @@ for unit in ${EQUIV_PROVE:-${units[@]}}; do
     status=1
     continue
   fi
-  if ! python3 "$tools/box_units.py" "$netlist" "$dir/in/ref.v" "$top" "$dir/in/net.v" > "$dir/box.log" 2>&1; then
+  if ! python3 "$tools/box_units.py" "${cut[@]}" > "$dir/box.log" 2>&1; then
     cat "$dir/box.log"
     printf "%-16s %-8s %8s  %s\n" "$unit" - - "netlist not cut" | tee -a "$out/summary.txt"
     status=1
     continue
   fi
-  cp -r "$stages" "$dir/in/st"
+  # The stages are those of the whole design, so a unit apart goes unguided
+  [ $apart -eq 1 ] || cp -r "$stages" "$dir/in/st"
 
   # Every clock and reset port of the top
   ports=$(grep -oE "input (\[[0-9]+:0\] )?[a-z_]*(clk|rst_n)\b" "$dir/in/ref.v" | sort -u)
@@ -83,8 +97,8 @@ for unit in ${EQUIV_PROVE:-${units[@]}}; do
     echo "input_paths:"
     echo "  - ['in/ref.v', 'in/ref.v.boxes']"
     echo "  - ['in/net.v', 'in/ref.v.boxes']"
-    echo "verilog_design1_top: '$top'"
-    echo "verilog_design2_top: '$top'"
+    echo "verilog_design1_top: '$proof_top'"
+    echo "verilog_design2_top: '$proof_top'"
     echo "liberty_files: [$(printf "'%s'\n" "${libs[@]}" | paste -sd,)]"
     echo "coarse_cells: true"
     echo "golden_x: free"
@@ -93,9 +107,11 @@ for unit in ${EQUIV_PROVE:-${units[@]}}; do
     echo "reset: {$(join "${resets[@]}")}"
     echo "reset_cycles: 2"
     echo "clock: [$(join "${clocks[@]}")]"
-    echo "control_rule: off"
-    echo "crossings: best_effort"
-    echo "hints: ['in/st']"
+    if [ ${#clocks[@]} -gt 1 ]; then
+      echo "control_rule: off"
+      echo "crossings: best_effort"
+    fi
+    [ $apart -eq 1 ] || echo "hints: ['in/st']"
     [ "${EQUIV_UNSET:-}" = chosen ] && echo "unset_registers: chosen_after_reset"
     echo "threads: ${EQUIV_THREADS:-2}"
     echo "report_json: 'report.json'"
