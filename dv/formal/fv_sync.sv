@@ -355,7 +355,7 @@ module fv_sync
     end else begin
       if (rpt_valid && rpt_ready && report_watched) begin
         watch_offered <= 1'b1;
-        if (!rpt.dropped) begin
+        if (!rpt.dropped && rpt.two_step) begin
           watch_reported <= 1'b1;
           watch_ref <= rpt.ref_id;
         end
@@ -585,9 +585,27 @@ module fv_sync
     end
   end
 
+  // With no one-step port, every busy record is held by a relay job, so no
+  // record waits for a prepare. This needs the context lemmas, because a record
+  // job started from a context of an old generation would leave its record busy.
+  logic busy_held;
+  always_comb begin
+    busy_held = 1'b1;
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d < ND; d++) begin
+        logic held;
+        held = 1'b0;
+        for (int j = 0; j < JOBS; j++) begin
+          if (owner[j] && job_port[j] == PORT_W'(p) && job_domain[j] == DOMAIN_W'(d)) held = 1'b1;
+        end
+        if (pd_state[p][d] == PD_BUSY && !held) busy_held = 1'b0;
+      end
+    end
+  end
+
   l_job_state :
   assert property (@(posedge clk) !rst_n || (&state_ok && &port_ok && &wait_ok && lock_ok &&
-      dest_ok && &two_step_only));
+      dest_ok && &two_step_only && busy_held));
   l_records :
   assert property (@(posedge clk) !rst_n || (stamped_ok && &record_ok));
   l_abandoned :

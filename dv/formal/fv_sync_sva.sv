@@ -36,8 +36,9 @@ module fv_sync_sva
   assign fup_taken = tx_valid && tx_ready && tx.kind == TXK_FOLLOW_UP;
   assign fup_watched = fup_taken && tx.port_mask[watch_port] && tx.domain == watch_domain &&
       fup_body.sequence_id == watch_sequence;
-  assign report_watched = rpt_valid && rpt_ready && !rpt.dropped && rpt.kind == TXK_SYNC &&
-      rpt.port == watch_port && rpt.domain == watch_domain && rpt.sequence_id == watch_sequence;
+  assign report_watched = rpt_valid && rpt_ready && !rpt.dropped && rpt.two_step &&
+      rpt.kind == TXK_SYNC && rpt.port == watch_port && rpt.domain == watch_domain &&
+      rpt.sequence_id == watch_sequence;
 
   always_comb begin
     for (int d = 0; d < ND; d++) begin
@@ -60,7 +61,7 @@ module fv_sync_sva
     end
   end
 
-  // A Follow_Up follows the egress report of its Sync, with its sequenceId
+  // A Follow_Up follows the egress report of its Sync, which left two-step
   s_fup_after_report :
   assert property (@(posedge clk) disable iff (!rst_n) fup_watched |-> reported);
 

@@ -36,6 +36,10 @@ FAULTS = [
      "job_start_data.sequence_id = rpt.sequence_id;",
      "job_start_data.sequence_id = rpt.sequence_id + 16'd1;",
      "sync_pairing", "after_report", "s_fup_after_report"),
+    ("one_step_report", "rtl/core/wc_sync_sequencer.sv",
+     "report_ends = rpt.dropped || !rpt.two_step;",
+     "report_ends = rpt.dropped;",
+     "sync_pairing", "after_report", "s_fup_after_report"),
     ("once", "rtl/core/wc_sync_domains.sv",
      "if (job_port_end[j]) pd_state[job_port[j]][job_domain[j]] <= PD_IDLE;",
      "if (job_port_end[j]) pd_state[job_port[j]][job_domain[j]] <= PD_STAMPED;",
@@ -112,7 +116,10 @@ STATUSES = ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
 # Wall-clock limit of one sby run, after which it counts as undecided
 SBY_LIMIT = 1800
 
-TOOLS = ("sby", "yosys", "yosys-abc", "yices-smt2", "poppy")
+TOOLS = ("sby", "yosys", "yosys-abc", "yices-smt2")
+
+# The simulator runs each property as SVA; its binding says whether it is installed
+SIM_CHECK = ROOT / "tools" / "sim_check.sh"
 
 # A proof that fails and is listed here by name is reported but does not fail the run
 KNOWN = ROOT / "dv" / "known_issues.list"
@@ -206,6 +213,8 @@ def main():
         print(f"formal: unknown step {what}")
         return 1
     missing = [tool for tool in TOOLS if shutil.which(tool) is None]
+    if subprocess.run([str(SIM_CHECK)], stdout=subprocess.DEVNULL).returncode != 0:
+        missing.append("simulator")
     if missing:
         print(f"formal: missing {' '.join(missing)}, nothing proved")
         return 1

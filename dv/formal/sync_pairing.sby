@@ -20,11 +20,11 @@ read_slang --ignore-assertions -D FORMAL wc_pkg.sv wc_sync_pkg.sv wc_sync_fifo.s
 read_slang -D FORMAL wc_pkg.sv wc_sync_pkg.sv fv_sync.sv --top fv_sync
 prep -top fv_sync
 taken_offered: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_rx_taken_offered %d
-one_port: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_one_port fv_sync/c:l_job_state %u %d
-after_report: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_after_report fv_sync/c:l_job_state fv_sync/c:l_records fv_sync/c:l_reported %u %u %u %d
+one_port: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_one_port fv_sync/c:l_job_state fv_sync/c:l_records fv_sync/c:l_reported fv_sync/c:l_owner fv_sync/c:l_pair fv_sync/c:l_single fv_sync/c:l_context %u %u %u %u %u %u %u %d
+after_report: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_after_report fv_sync/c:l_job_state fv_sync/c:l_records fv_sync/c:l_reported fv_sync/c:l_owner fv_sync/c:l_pair fv_sync/c:l_single fv_sync/c:l_context %u %u %u %u %u %u %u %d
 ref: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_ref fv_sync/c:l_job_state fv_sync/c:l_records fv_sync/c:l_reported fv_sync/c:l_owner fv_sync/c:l_pair fv_sync/c:l_single fv_sync/c:l_context %u %u %u %u %u %u %u %d
-once: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_once fv_sync/c:l_job_state fv_sync/c:l_records fv_sync/c:l_reported fv_sync/c:l_owner fv_sync/c:l_pair fv_sync/c:l_single %u %u %u %u %u %u %d
-abandoned: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_not_abandoned fv_sync/c:l_job_state fv_sync/c:l_abandoned %u %u %d
+once: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_once fv_sync/c:l_job_state fv_sync/c:l_records fv_sync/c:l_reported fv_sync/c:l_owner fv_sync/c:l_pair fv_sync/c:l_single fv_sync/c:l_context %u %u %u %u %u %u %u %d
+abandoned: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_not_abandoned fv_sync/c:l_job_state fv_sync/c:l_records fv_sync/c:l_reported fv_sync/c:l_owner fv_sync/c:l_pair fv_sync/c:l_single fv_sync/c:l_context fv_sync/c:l_abandoned %u %u %u %u %u %u %u %u %d
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
 [files]

@@ -272,7 +272,7 @@ module tb_fv_slots;
     rpt.kind       <= TXK_SYNC;
     rpt.domain     <= DOMAIN_W'($urandom % ND);
     rpt.sequence_id <= 16'($urandom);
-    rpt.fallback   <= 1'($urandom);
+    rpt.two_step   <= 1'($urandom);
     for (int m = 0; m < NP; m++) begin
       if (link_up[m] && $urandom % 3000 == 0) link_up[m] <= 1'b0;
       else if (!link_up[m] && chance(2)) link_up[m] <= 1'b1;

@@ -136,6 +136,7 @@ module tb_fv_sync;
       rpt.sequence_id <= egress_sequence[head.port][head.domain];
       rpt.tx_ts <= wc_raw_ts_t'($urandom);
       rpt.dropped <= chance(10);
+      rpt.two_step <= !chance(10);
       egress_sequence[head.port][head.domain] <= egress_sequence[head.port][head.domain] + 1'b1;
     end else if (chance(1) && chance(20)) begin
       // A stale report of a Sync that was never requested

@@ -5,7 +5,9 @@
                                    drawn only from FILE when it is given
       --since REF                  draws only from lines added since the git commit REF
       --first-id N                 numbers the new rows from mN up, if that is above the table
-  mutants.py run [ID ...]          applies each row to a copy and runs its test
+  mutants.py run [--record] [ID ...]  applies each row to a copy and runs its tests, the
+                                   test that killed the row last time first (kills.tsv);
+                                   --record writes this run's kills into kills.tsv
 
 The faults are deliberate test bugs. They are applied to a copy of the tree,
 never to the product files. A survivor named in proofs.tsv counts only when
@@ -17,6 +19,7 @@ reason alone, and at most two rows may be waived.
 import csv
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -28,6 +31,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 PROOFS = ROOT / "dv/mutants/proofs.tsv"
+KILLS = ROOT / "dv/mutants/kills.tsv"
 PROOF_SECONDS = 300
 # RAM macros are kept as black boxes in a proof and compared at their pins
 MACROS = "rtl/macro_models.f"
@@ -146,6 +150,22 @@ def read_waivers():
         return {r["id"]: r["reason"] for r in rows}
 
 
+def read_kills():
+    if not KILLS.exists():
+        return {}
+    with KILLS.open() as handle:
+        rows = csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t")
+        return {r["id"]: r["test"] for r in rows}
+
+
+def write_kills(kills):
+    with KILLS.open("w") as handle:
+        handle.write("# Written by mutants.py run --record: the test that killed each row, which the next run tries first\n")
+        handle.write("id\ttest\n")
+        for row_id, test in sorted(kills.items(), key=lambda item: int(item[0][1:])):
+            handle.write(f"{row_id}\t{test}\n")
+
+
 def read_proofs():
     if not PROOFS.exists():
         return {}
@@ -218,7 +238,7 @@ def draw(requests):
     write_table(rows)
 
 
-def run_one(row, proof=None):
+def run_one(row, proof=None, killer=None):
     copy = ROOT / "build/mutants" / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
@@ -244,6 +264,8 @@ def run_one(row, proof=None):
         if fields and not fields[0].startswith("#") and fields[0] not in known:
             fields[3] = fields[3].split(",")[0]
             tests.append(" ".join(fields))
+    # The test that killed the row last time goes first, since most rows die on it again
+    tests.sort(key=lambda test: test.split()[0] != killer)
     (copy / "mutant_tests.list").write_text("\n".join(tests) + "\n")
     name, filelist, top = tests[0].split()[:3]
     build = subprocess.run(["tools/sim_build.sh", filelist, top, "build_check.log"], cwd=copy,
@@ -275,6 +297,8 @@ def run_one(row, proof=None):
 
 def run(ids):
     from concurrent.futures import ThreadPoolExecutor
+    record = "--record" in ids
+    ids = [i for i in ids if i != "--record"]
     rows = [r for r in read_table() if not ids or r["id"] in ids]
     if not rows:
         print("no mutant in the table")
@@ -282,6 +306,7 @@ def run(ids):
         return 1
     waivers = read_waivers()
     proofs = read_proofs()
+    kills = read_kills()
     passed = failed = 0
     if len(waivers) > 2:
         print(f"{len(waivers)} waivers, at most two are allowed")
@@ -292,12 +317,14 @@ def run(ids):
     # Survivors run their whole list or a proof, so they start first and the short kills fill
     # the cores behind them
     rows.sort(key=lambda r: r["id"] not in proofs and r["id"] not in waivers)
-    workers = os.cpu_count() or 2
+    workers = int(os.environ.get("JOBS", 0)) or os.cpu_count() or 2
     with ThreadPoolExecutor(workers) as pool:
-        for row, outcome, test in pool.map(lambda r: run_one(r, proofs.get(r["id"])), rows):
+        for row, outcome, test in pool.map(lambda r: run_one(r, proofs.get(r["id"]), kills.get(r["id"])), rows):
+            kills.pop(row["id"], None)
             if outcome == "killed":
                 passed += 1
-                print(f"{row['id']}: killed by {test}")
+                kills[row["id"]] = test
+                print(f"{row['id']}: killed by {test}", flush=True)
             elif outcome == "proved":
                 passed += 1
                 print(f"{row['id']}: proved equivalent {test}")
@@ -310,6 +337,10 @@ def run(ids):
             else:
                 failed += 1
                 print(f"{row['id']}: {outcome.upper()} {row['file']}:{row['line']} {row['old']!r} -> {row['new']!r}")
+    if record:
+        write_kills(kills)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants took {usage.ru_utime + usage.ru_stime:.0f} CPU seconds with {workers} jobs")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
