@@ -1,0 +1,2 @@
+-f dv/gate/chain_tb.f
+-f rtl/macro_models.f
