@@ -123,7 +123,6 @@ module wc_cover_points
       bins message_type = {RSN_TYPE};
       bins domain = {RSN_DOMAIN};
       bins own = {RSN_OWN};
-      bins busy = {RSN_BUSY};
       bins not_slave = {RSN_NOT_SLAVE};
       bins fup_early = {RSN_FUP_EARLY};
       bins fup_duplicate = {RSN_FUP_DUPLICATE};
@@ -132,18 +131,21 @@ module wc_cover_points
       bins sync_timeout = {RSN_SYNC_TIMEOUT};
       bins replaced = {RSN_REPLACED};
       bins no_record = {RSN_NO_RECORD};
-      bins dropped = {RSN_DROPPED};
       bins pdelay_mismatch = {RSN_PDELAY_MISMATCH};
       bins pdelay_multiple = {RSN_PDELAY_MULTIPLE};
       bins pdelay_lost = {RSN_PDELAY_LOST};
       bins link_down = {RSN_LINK_DOWN};
       bins loop = {RSN_LOOP};
-      bins fallback = {RSN_FALLBACK};
       bins steps_removed = {RSN_STEPS_REMOVED};
       bins not_capable = {RSN_NOT_CAPABLE};
       bins announce_timeout = {RSN_ANNOUNCE_TIMEOUT};
       bins neighbor_timeout = {RSN_NEIGHBOR_TIMEOUT};
       bins onestep_mismatch = {RSN_ONESTEP_MISMATCH};
+      // Never written to LAST_DISCARD: busy is a servo block event, frames dropped by the
+      // MAC are not counted, and fallbacks have counters of their own
+      ignore_bins busy = {RSN_BUSY};
+      ignore_bins dropped = {RSN_DROPPED};
+      ignore_bins fallback = {RSN_FALLBACK};
     }
   endgroup
 
@@ -171,6 +173,49 @@ module wc_cover_points
   discard_cg discard_cov = new();
   reset_cg reset_cov = new();
   rollover_cg rollover_cov = new();
+
+  // Samples by group and value. The simulator writes no covergroup data, so every sample is
+  // also counted here and printed at the end, and the coverage report maps the values to bins.
+  int unsigned hits[string];
+
+  function automatic void count(string group, string value);
+    hits[{group, " ", value}]++;
+  endfunction
+
+  function automatic void sample_lane(int lane);
+    onestep_lane_cov.sample(lane);
+    count("onestep_lane_cg", $sformatf("%0d", lane));
+  endfunction
+
+  function automatic void sample_fallback(fallback_cause_e cause);
+    fallback_cov.sample(cause);
+    count("fallback_cg", cause.name());
+  endfunction
+
+  function automatic void sample_role(int change);
+    role_cov.sample(change);
+    count("role_cg", $sformatf("%0d", change));
+  endfunction
+
+  function automatic void sample_discard(wc_cnt_reason_e reason);
+    discard_cov.sample(reason);
+    count("discard_cg", reason.name());
+  endfunction
+
+  function automatic void sample_reset(reset_kind_e kind);
+    reset_cov.sample(kind);
+    count("reset_cg", kind.name());
+  endfunction
+
+  function automatic void sample_rollover();
+    rollover_cov.sample(1);
+    count("rollover_cg", "1");
+  endfunction
+
+  final begin
+    $display("COVER_POINTS %m");
+    foreach (hits[key]) $display("COVER_POINT %s %0d", key, hits[key]);
+  end
 
   // Register bus: writes take effect on an OKAY response, reads decode the returned data
   logic [15:0] write_addr;
@@ -216,12 +261,12 @@ module wc_cover_points
   endfunction
 
   function automatic void decode_read(logic [15:0] addr, logic [31:0] data);
-    if (addr == A_LAST_DISCARD && data[4:0] != 0) discard_cov.sample(wc_cnt_reason_e'(data[4:0]));
+    if (addr == A_LAST_DISCARD && data[4:0] != 0) sample_discard(wc_cnt_reason_e'(data[4:0]));
     for (int d = 0; d < ND; d++)
       if (addr == A_ROLE_D + 16'(4 * d)) begin
         for (int p = 0; p < NP; p++)
           if (role_known[d] && data[2*p+:2] != role_seen[d][p])
-            role_cov.sample(4 * int'(role_seen[d][p]) + int'(data[2*p+:2]));
+            sample_role(4 * int'(role_seen[d][p]) + int'(data[2*p+:2]));
         role_seen[d] = data[2*NP-1:0];
         role_known[d] = 1;
       end
@@ -275,7 +320,7 @@ module wc_cover_points
 
   // Core reset
   always @(negedge rst_n) begin
-    if (axis_in_frame != '0) reset_cov.sample(RESET_CORE);
+    if (axis_in_frame != '0) sample_reset(RESET_CORE);
     for (int p = 0; p < NP; p++) sync_reset[p] = sync_pending[p];
     axis_in_frame = '0;
   end
@@ -295,14 +340,14 @@ module wc_cover_points
                                   bit two_step, int lane, real sfd);
     int key = domain * 65536 + sequence_id;
     if (msg_type != 0) return;
-    if (xgmii && !two_step) onestep_lane_cov.sample(lane);
+    if (xgmii && !two_step) sample_lane(lane);
     if (two_step && one_step_enable[p] && sync_pending[p])
-      fallback_cov.sample(sync_reset[p] ? FALLBACK_CORE_RESET :
-                          sync_behind[p] ? FALLBACK_BEHIND_FRAME : FALLBACK_IDLE_LINE);
+      sample_fallback(sync_reset[p] ? FALLBACK_CORE_RESET :
+                      sync_behind[p] ? FALLBACK_BEHIND_FRAME : FALLBACK_IDLE_LINE);
     sync_pending[p] = 0;
     if (loaded && core_period > 0.0 && sync_rx_time.exists(key) && sync_rx_port[key] != p
         && lclk_second(sync_rx_time[key]) != lclk_second(sfd))
-      rollover_cov.sample(1);
+      sample_rollover();
   endfunction
 
   // Lines of every port, both directions
@@ -319,9 +364,9 @@ module wc_cover_points
           .c  ({7'd0, gmii_tx_en_out[p]})
       );
 
-      always @(negedge gmii_rx_rst_n[p]) if (rx.in_frame) reset_cov.sample(RESET_GMII_RX);
+      always @(negedge gmii_rx_rst_n[p]) if (rx.in_frame) sample_reset(RESET_GMII_RX);
       always @(negedge gmii_tx_rst_n[p])
-        if (tx.in_frame || gmii_tx_en_in[p]) reset_cov.sample(RESET_GMII_TX);
+        if (tx.in_frame || gmii_tx_en_in[p]) sample_reset(RESET_GMII_TX);
 
       always @(rx.head_done)
         if (rx.is_gptp()) rx_head(p, rx.msg_type(), rx.domain(), rx.sequence_id(), rx.sfd_time);
@@ -341,9 +386,9 @@ module wc_cover_points
           .c  (xgmii_txc_out[p-NG])
       );
 
-      always @(negedge xgmii_rx_rst_n[p-NG]) if (rx.in_frame) reset_cov.sample(RESET_XGMII_RX);
+      always @(negedge xgmii_rx_rst_n[p-NG]) if (rx.in_frame) sample_reset(RESET_XGMII_RX);
       always @(negedge xgmii_tx_rst_n[p-NG])
-        if (tx.in_frame || xgmii_txc_in[p-NG] != 8'hFF) reset_cov.sample(RESET_XGMII_TX);
+        if (tx.in_frame || xgmii_txc_in[p-NG] != 8'hFF) sample_reset(RESET_XGMII_TX);
 
       always @(rx.head_done)
         if (rx.is_gptp()) rx_head(p, rx.msg_type(), rx.domain(), rx.sequence_id(), rx.sfd_time);

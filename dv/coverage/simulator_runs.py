@@ -1,0 +1,94 @@
+#!/usr/bin/env python3
+"""Tests of the coverage lists that CI also runs in the simulator.
+
+  simulator_runs.py OUT LIST ...
+
+Their Verilator runs are their CI runs, except where Verilator does not check the
+test in full: its sources hold 'or', within or [->N] in a property, which Verilator
+accepts and does not check, or dv/known_issues.list names the test with @verilator
+as failing under Verilator alone. Writes those test lines to OUT, names each test
+and its reason on stdout, and exits 2 when a file list or source is missing.
+"""
+import os
+import re
+import sys
+
+KNOWN = "dv/known_issues.list"
+FORMS = {"or": r"\bor\b", "within": r"\bwithin\b", "[->N]": r"\[\s*->"}
+PROPERTY = re.compile(r"\bproperty\b.*?\bendproperty\b|\b(?:assert|assume|cover)\s+property\b[^;]*;", re.S)
+EVENT = re.compile(r"@\s*\((?:[^()]|\([^()]*\))*\)")
+
+
+def sources(filelist, seen, folders):
+    with open(filelist, encoding="utf-8") as listing:
+        words = listing.read().split()
+    for index, word in enumerate(words):
+        if word == "-f":
+            sources(words[index + 1], seen, folders)
+        elif word.startswith("+incdir+"):
+            folders.append(word[len("+incdir+"):])
+        elif word.endswith((".sv", ".v")):
+            seen.add(word)
+    return seen
+
+
+def included(path, folders):
+    # Files pulled in by `include, found beside the file or in an include folder
+    with open(path, encoding="utf-8", errors="replace") as source:
+        names = re.findall(r'^\s*`include\s+"([^"]+)"', source.read(), re.M)
+    found = []
+    for name in names:
+        places = [os.path.join(folder, name) for folder in [os.path.dirname(path), *folders]]
+        place = next((place for place in places if os.path.exists(place)), None)
+        if not place:
+            raise OSError(f"{path}: include {name} not found")
+        found += [place, *included(place, folders)]
+    return found
+
+
+def forms(path, cache={}):
+    if path not in cache:
+        with open(path, encoding="utf-8", errors="replace") as source:
+            text = re.sub(r"//[^\n]*|/\*.*?\*/", "", source.read(), flags=re.S)
+        found = set()
+        for match in PROPERTY.finditer(text):
+            body = EVENT.sub("", match.group(0))
+            found |= {name for name, pattern in FORMS.items() if re.search(pattern, body)}
+        cache[path] = found
+    return cache[path]
+
+
+def main():
+    if len(sys.argv) < 3:
+        raise SystemExit(__doc__)
+    kept = []
+    with open(KNOWN, encoding="utf-8") as listing:
+        verilator_fails = {text.split()[0][:-len("@verilator")] for text in listing
+                           if text.split() and text.split()[0].endswith("@verilator")}
+    try:
+        for listing in sys.argv[2:]:
+            with open(listing, encoding="utf-8") as lines:
+                for text in lines:
+                    fields = text.split()
+                    if len(fields) < 4 or fields[0].startswith("#"):
+                        continue
+                    folders = []
+                    found = set()
+                    for path in sorted(sources(fields[1], set(), folders)):
+                        for each in [path, *included(path, folders)]:
+                            found |= forms(each)
+                    if fields[0] in verilator_fails:
+                        found.add("fails under Verilator")
+                    if found:
+                        kept.append(text)
+                        print(f"{fields[0]}: {', '.join(sorted(found))}")
+    except OSError as error:
+        print(f"error: {error}")
+        return 2
+    with open(sys.argv[1], "w", encoding="utf-8") as out:
+        out.writelines(kept)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
