@@ -11,6 +11,8 @@ list=${TEST_LIST:-}
 known=dv/known_issues.list
 build=${BUILD_DIR:-build}/test
 filter=${TESTS:-}
+# Runs that also count the test plan's cover points, for make coverage's report
+cover_runs=${COVER_POINT_RUNS:-}
 mkdir -p "$build"
 jobs=${JOBS:-$(nproc)}
 run_start=$SECONDS
@@ -25,6 +27,7 @@ run_one() {
       *) args+=("$word") ;;
     esac
   done
+  [[ " $cover_runs " == *" $name "* ]] && args+=(-f dv/coverage/cover_points.f)
   tools/sim_run.sh "$filelist" "$top" "$seed" "$log" "${args[@]}" && grep -q "TEST PASSED" "$log" && status=PASS
   # CPU seconds of the simulation, which a loaded machine changes far less than wall time
   times >"$log.times"
@@ -50,7 +53,7 @@ run_one() {
   done
 }
 export -f run_one
-export build
+export build cover_runs
 
 # xargs starts the runs in list order, so the network and chain lists, whose runs take
 # minutes, go first and the short unit runs fill the cores at the end
@@ -71,11 +74,21 @@ done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$build/results.txt"
 listed() {
   [ -f "$known" ] && grep -qE "^${1}([[:space:]]|$)" "$known"
 }
+# A run that makes several cases fails whenever one of them fails. Its own line is a known
+# issue when some of its cases failed and every one of those is listed, since each case
+# that failed, or never gave its verdict, has a line of its own in the tally.
+cases_known() {
+  local failed
+  failed=$(awk -v run="run=$1" '$1 == "FAIL" && $4 == run { print $2 }' "$build/results.txt")
+  [ -n "$failed" ] || return 1
+  for case in $failed; do listed "$case" || return 1; done
+}
 pass=$(grep -c '^PASS' "$build/results.txt")
 fail=0; known_fail=0
 while read -r status name seed run rest; do
   [ "$status" = FAIL ] || continue
-  if listed "$name" || { [[ "$run" == run=* ]] && listed "${run#run=}"; }; then
+  if listed "$name" || { [[ "$run" == run=* ]] && listed "${run#run=}"; } ||
+    { [[ "$run" != run=* ]] && cases_known "$name"; }; then
     known_fail=$((known_fail + 1)); echo "known issue: $name"
   else
     fail=$((fail + 1))

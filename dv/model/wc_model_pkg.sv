@@ -111,6 +111,8 @@ package wc_model_pkg;
     int seq;
     bit one_step = 0;
     real t_pin;
+    real t_point;
+    real gap_bytes;
     int lane;
     longint correction;
     bit two_step;
@@ -134,6 +136,20 @@ package wc_model_pkg;
     bit fup_seen = 0;
     bit have_error = 0;
     real time_error;
+    int inst;
+    int port;
+    int length;
+    real gap_bytes;
+    bit final_checked = 0;
+  endclass
+
+  // Hop check left out on one port (or every port, -1) for a span a case moves the time on purpose
+  class hop_window;
+    int inst;
+    int port;
+    real from_ns;
+    real until_ns;
+    string reason;
   endclass
 
   class request_record;
@@ -172,6 +188,11 @@ package wc_model_pkg;
     real latency_limit_ns = 1500.0;
     real hop_budget_ns = 10.0;
     bit check_hop_budget = 0;
+    hop_window hop_windows[$];
+    bit check_every_follow_up = 0;
+    bit log_syncs = 0;
+    relay_record sync_log[$];
+    string phase = "";
     real pdelay_interval_ns = 0.0;
     real probe_bias_ns = 0.0;
     real interval_check_from = 1.0e30;
@@ -205,6 +226,9 @@ package wc_model_pkg;
     real worst_time_error[MAX_INST];
     real worst_hop_error[MAX_INST];
     int hop_errors_checked = 0;
+    int hop_errors_waived = 0;
+    real worst_waived_hop_error[MAX_INST];
+    string worst_hop_text[MAX_INST];
     int one_step_checked = 0;
     int one_step_unchecked = 0;
     int fallbacks = 0;
@@ -221,6 +245,13 @@ package wc_model_pkg;
     int one_step_sent[MAX_INST][NUM_PORTS];
     int two_step_sent[MAX_INST][NUM_PORTS];
     int last_sync_seq[MAX_INST][NUM_PORTS];
+
+    // ONE_STEP_ENABLE as written over time, oldest first
+    real one_step_change_time[MAX_INST][$];
+    bit [NUM_PORTS-1:0] one_step_change_mask[MAX_INST][$];
+
+    // End of the last frame at the pins of each port direction
+    real line_end[MAX_INST][NUM_PORTS][2];
 
     // Timestamp samples of a port direction are left out while its latency register changes
     real sample_hold_from[MAX_INST][NUM_PORTS];
@@ -239,6 +270,8 @@ package wc_model_pkg;
         end
         one_step_ports[i] = 0;
         worst_hop_error[i] = 0.0;
+        worst_waived_hop_error[i] = 0.0;
+        worst_hop_text[i] = "";
         port_enabled[i] = 0;
         worst_time_error[i] = 0.0;
         for (int p = 0; p < NUM_PORTS; p++) begin
@@ -252,6 +285,8 @@ package wc_model_pkg;
           latency[i][p][DIR_RX] = 0;
           latency[i][p][DIR_TX] = 0;
           one_step_sent[i][p] = 0;
+          line_end[i][p][DIR_RX] = -1.0e30;
+          line_end[i][p][DIR_TX] = -1.0e30;
           two_step_sent[i][p] = 0;
           last_sync_seq[i][p] = -1;
           sample_hold_from[i][p] = 1.0e30;
@@ -276,6 +311,32 @@ package wc_model_pkg;
       core_period[inst] = period;
       clock_id[inst] = id;
       lclk_rate[inst] = real'(increment[inst]) / real'(SCALE) / period;
+    endfunction
+
+    // A write of ONE_STEP_ENABLE, as the testbench made it at time t
+    function void one_step_write(int inst, bit [NUM_PORTS-1:0] mask, real t);
+      one_step_change_time[inst].push_back(t);
+      one_step_change_mask[inst].push_back(mask);
+      one_step_ports[inst] = mask;
+      while (one_step_change_time[inst].size() > 2 && one_step_change_time[inst][1] < t - 1.0e6) begin
+        void'(one_step_change_time[inst].pop_front());
+        void'(one_step_change_mask[inst].pop_front());
+      end
+    endfunction
+
+    // ONE_STEP_ENABLE bit of a port was set at some time between two instants. Without a
+    // history of writes the current value stands for the whole span.
+    function bit one_step_during(int inst, int port, real from_ns, real until_ns);
+      int n = one_step_change_time[inst].size();
+      if (n == 0) return one_step_ports[inst][port];
+      for (int k = 0; k < n; k++) begin
+        real start = one_step_change_time[inst][k];
+        real stop = k + 1 < n ? one_step_change_time[inst][k+1] : 1.0e30;
+        if (one_step_change_mask[inst][k][port] && stop >= from_ns && start <= until_ns) return 1;
+      end
+      // The testbench opens the history with the value then in force, which also stands for the
+      // time before it
+      return one_step_change_mask[inst][0][port] && one_step_change_time[inst][0] > from_ns;
     endfunction
 
     function void exclude(int inst, int port, real from_ns, real until_ns);
@@ -388,11 +449,16 @@ package wc_model_pkg;
 
     // Time at which timestamps of a port direction reach the next whole second
     function real next_second(int inst, int port, int dir, real after);
+      return next_boundary(inst, port, dir, after, NS_PER_SEC * SCALE);
+    endfunction
+
+    // Time at which timestamps of a port direction reach the next whole multiple of a period
+    function real next_boundary(int inst, int port, int dir, real after, longint period);
       ts_window w = window[inst][port][dir];
       real mu = (w.lo + w.hi) / 2.0;
       longint base = lclk_base[inst] + latency[inst][port][dir];
       longint now_flat = base + longint'($floor(cycle_position(inst, after) - mu)) * increment[inst];
-      longint target = (now_flat / (NS_PER_SEC * SCALE) + 1) * NS_PER_SEC * SCALE;
+      longint target = (now_flat / period + 1) * period;
       longint cycles = (target - base + increment[inst] - 1) / increment[inst];
       return core_origin[inst] + (real'(cycles) + mu) * core_period[inst];
     endfunction
@@ -434,6 +500,12 @@ package wc_model_pkg;
       string extra = "";
       // Timestamp point of the frame at the pins, where the time error is measured
       real launch = f.t_pin + rx_point_after_sfd_edge(port >= FIRST_XGMII, f.lane);
+      // Idle bytes on the line ahead of a frame: 20 (gap and preamble) when it followed another
+      // frame back to back
+      real byte_ns = port >= FIRST_XGMII ? 0.8 : 8.0;
+      real data_start = f.t_pin + (f.lane + 1) * (port >= FIRST_XGMII ? 0.8 : 0.0);
+      real gap_bytes = (data_start - line_end[inst][port][dir]) / byte_ns;
+      line_end[inst][port][dir] = data_start + f.data.size() * byte_ns;
       if (port >= FIRST_XGMII) begin
         // The port stamps the first destination byte, one word after the Start character and
         // in its lane (0 or 4), so the Start word and lane are the model's reference point
@@ -460,7 +532,7 @@ package wc_model_pkg;
         T_PDELAY_REQ: if (dir == DIR_RX) responder_request(inst, port, m, f); else initiator_request(inst, port, m, f);
         T_PDELAY_RESP: if (dir == DIR_TX) responder_response(inst, port, m, f); else initiator_response(inst, port, m, f);
         T_PDELAY_RESP_FUP: if (dir == DIR_TX) responder_follow_up(inst, port, m, f); else initiator_follow_up(inst, port, m, f);
-        T_SYNC: if (dir == DIR_RX) upstream_sync(inst, port, m, f); else extra = relayed_sync(inst, port, m, f, launch);
+        T_SYNC: if (dir == DIR_RX) upstream_sync(inst, port, m, f, launch, gap_bytes); else extra = relayed_sync(inst, port, m, f, launch, gap_bytes);
         T_FOLLOW_UP: if (dir == DIR_RX) upstream_follow_up(inst, port, m, f); else relayed_follow_up(inst, port, m, f);
         default: ;
       endcase
@@ -471,7 +543,8 @@ package wc_model_pkg;
       // A one-step Sync carries the Follow_Up information TLV. The shim's fallback only sets
       // twoStepFlag, so a fallback Sync keeps that length.
       int expected_length = message_length(m.msg_type, m.msg_type == T_SYNC && !m.two_step());
-      if (m.msg_type == T_SYNC && m.two_step() && m.length == 76 && one_step_ports[inst][port])
+      if (m.msg_type == T_SYNC && m.two_step() && m.length == 76
+          && one_step_during(inst, port, f.t_pin - 100000.0, f.t_pin))
         expected_length = 76;
       if (m.version != 2) fail($sformatf("inst %0d port %0d %s versionPTP %0d", inst, port, m.name(), m.version));
       if (m.msg_type inside {T_SYNC, T_FOLLOW_UP, T_PDELAY_REQ, T_PDELAY_RESP, T_PDELAY_RESP_FUP}
@@ -581,9 +654,12 @@ package wc_model_pkg;
     endfunction
 
     // Sync relay
-    function void upstream_sync(int inst, int port, ptp_msg m, wire_frame f);
+    function void upstream_sync(int inst, int port, ptp_msg m, wire_frame f, real point,
+                                real gap_bytes);
       sync_record s = new();
       s.port = port;
+      s.t_point = point;
+      s.gap_bytes = gap_bytes;
       s.domain = m.domain;
       s.seq = m.seq;
       s.t_pin = f.t_pin;
@@ -628,7 +704,8 @@ package wc_model_pkg;
     // A master port relays the newest Sync of the domain from the slave port. A one-step port
     // relays a one-step Sync as one-step, or with twoStepFlag set and a Follow_Up when the
     // correction is not ready in time. A two-step upstream is always relayed two-step.
-    function string relayed_sync(int inst, int port, ptp_msg m, wire_frame f, real launch);
+    function string relayed_sync(int inst, int port, ptp_msg m, wire_frame f, real launch,
+                                 real gap_bytes);
       relay_record r = new();
       sync_record s = null;
       string extra = "";
@@ -648,7 +725,9 @@ package wc_model_pkg;
         return "";
       end
       s.relayed[port]++;
-      if (s.relayed[port] > 1) fail($sformatf("inst %0d port %0d relayed upstream Sync seq %0d twice", inst, port, s.seq));
+      if (s.relayed[port] > 1)
+        fail($sformatf("inst %0d port %0d relayed upstream Sync seq %0d of domain %0d twice (again at %0.1f ns)", inst, port,
+                       s.seq, d, f.t_pin));
       r.seq = m.seq;
       r.domain = d;
       r.two_step = m.two_step();
@@ -656,13 +735,18 @@ package wc_model_pkg;
       r.lane = f.lane;
       r.launch = launch;
       r.upstream = s;
+      r.inst = inst;
+      r.port = port;
+      r.length = m.length;
+      r.gap_bytes = gap_bytes;
+      if (log_syncs) sync_log.push_back(r);
       last_sync_seq[inst][port] = m.seq;
-      if (one_step_ports[inst][port]) begin
+      if (one_step_during(inst, port, s.t_pin, f.t_pin)) begin
         if (m.two_step()) two_step_sent[inst][port]++;
         else one_step_sent[inst][port]++;
       end
       relays[inst][port].push_back(r);
-      if (relays[inst][port].size() > 8) void'(relays[inst][port].pop_front());
+      if (relays[inst][port].size() > 8) follow_up_check(inst, relays[inst][port].pop_front());
       begin
         real latency = f.t_pin - s.t_pin;
         int in_type = s.port >= FIRST_XGMII;
@@ -673,7 +757,7 @@ package wc_model_pkg;
                          inst, s.port, port, latency, latency_limit_ns));
       end
       if (m.two_step()) begin
-        if (one_step_ports[inst][port] && s.one_step) begin
+        if (one_step_during(inst, port, s.t_pin, f.t_pin) && s.one_step) begin
           if (m.length == 76) fallbacks++;
           else two_step_on_one_step++;
         end
@@ -681,7 +765,7 @@ package wc_model_pkg;
       end
 
       // One-step Sync at the pins: origin and TLV of the upstream, correction against the model
-      if (!one_step_ports[inst][port])
+      if (!one_step_during(inst, port, s.t_pin, f.t_pin))
         fail($sformatf("inst %0d port %0d is a two-step port but sent one-step Sync seq %0d", inst, port, m.seq));
       if (!s.one_step)
         fail($sformatf("inst %0d port %0d sent one-step Sync seq %0d for two-step upstream Sync seq %0d", inst, port, m.seq, s.seq));
@@ -733,6 +817,7 @@ package wc_model_pkg;
     function string check_correction(int inst, int port, ptp_msg m, relay_record r, sync_record s);
       longint in_lo, in_hi, out_lo, out_hi;
       real best_error = 1.0e30, best_low, best_high, rate_error_best = 1.0e30;
+      real best_mld, best_nrr;
       longint best_r, best_r_lo, best_r_hi;
       int n = exchanges[inst][s.port].size();
       bit any = 0;
@@ -771,6 +856,8 @@ package wc_model_pkg;
           best_r = (r_lo + r_hi) / 2;
           best_r_lo = r_lo;
           best_r_hi = r_hi;
+          best_mld = (mld_lo + mld_hi) / 2.0;
+          best_nrr = (rate_lo + rate_hi) / 2.0;
         end
         any = 1;
       end
@@ -783,27 +870,35 @@ package wc_model_pkg;
       if (best_error > worst_correction_error) worst_correction_error = best_error;
       if (best_error > real'(NS))
         fail($sformatf(
-             "inst %0d port %0d %s seq %0d correction %0.3f ns, model %0.3f to %0.3f ns (upstream seq %0d port %0d, F %0.3f ns)",
-             inst, port, m.name(), m.seq, real'(m.correction) / NS, best_low / NS, best_high / NS, s.seq, s.port,
-             real'(s.fup_correction) / NS));
+             "inst %0d port %0d %s seq %0d domain %0d correction %0.3f ns, model %0.3f to %0.3f ns (upstream seq %0d port %0d lane %0d after %0.0f idle bytes, F %0.3f ns)",
+             inst, port, m.name(), m.seq, m.domain, real'(m.correction) / NS, best_low / NS, best_high / NS, s.seq,
+             s.port, s.lane, s.gap_bytes, real'(s.fup_correction) / NS));
       if (rate_error_best > 0.0)
         fail($sformatf("inst %0d port %0d %s seq %0d cumulativeScaledRateOffset %0d, model %0d (%0.0f beyond its range)",
                        inst, port, m.name(), m.seq, m.rate_offset, best_r, rate_error_best));
       if (s.fup_correction < 0) negative_corrections++;
       if ((out_hi / (NS_PER_SEC * SCALE)) != (in_lo / (NS_PER_SEC * SCALE))) rollover_residences++;
       relay_checked++;
-      hop_error(inst, port, m, r, s);
+      hop_error(inst, port, m, r, s, (best_low + best_high) / 2.0,
+                (real'(out_lo) + real'(out_hi) - real'(in_lo) - real'(in_hi)) / 2.0, best_mld, best_nrr,
+                real'(best_r));
       return $sformatf(" ptp.v2.correction.ns@%0d..%0d ptp.as.fu.cumulativeScaledRateOffset@%0d..%0d",
                        longint'($floor(best_low / NS)) - 1, longint'($ceil(best_high / NS)) + 1,
                        best_r_lo, best_r_hi);
     endfunction
 
     // Time error at the SFD leaving the pins against the grandmaster, in total and for this hop
-    // alone (less the error the upstream instance sent with the same Sync)
-    function void hop_error(int inst, int port, ptp_msg m, relay_record r, sync_record s);
+    // alone (less the error the upstream instance sent with the same Sync). The hop's error is
+    // split into the terms that carry it: the link delay applied against the wire (with the
+    // error of the incoming origin and correction), the residence timestamps against LocalClock
+    // at the pins, the rate ratio over the residence, and the correction against the model.
+    function void hop_error(int inst, int port, ptp_msg m, relay_record r, sync_record s,
+                            real model_mid, real residence, real mld, real nrr_offset,
+                            real rate_offset);
       real upstream_error = 0.0;
-      real error;
+      real error, signed_error, ratio, pin_residence, link_term, stamp_term, rate_term, model_term;
       int peer = peer_inst[inst][s.port];
+      string waived = "";
       r.time_error = real'(s.origin + m.correction) - gm_time(r.launch);
       r.have_error = 1;
       if (magnitude(r.time_error) > worst_time_error[inst]) worst_time_error[inst] = magnitude(r.time_error);
@@ -816,12 +911,61 @@ package wc_model_pkg;
         if (up == null) return;
         upstream_error = up.time_error;
       end
-      error = magnitude(r.time_error - upstream_error);
+      signed_error = r.time_error - upstream_error;
+      error = magnitude(signed_error);
+
+      ratio = 1.0 + rate_offset / RATE_SCALE;
+      pin_residence = r.launch - s.t_point;
+      link_term = real'(s.origin + s.fup_correction) + ratio * mld / (1.0 + nrr_offset / RATE_SCALE)
+          - gm_time(s.t_point) - upstream_error;
+      stamp_term = ratio * (residence - pin_residence * lclk_rate[inst] * real'(SCALE));
+      rate_term = (ratio * lclk_rate[inst] - 1.0) * pin_residence * real'(SCALE);
+      model_term = real'(m.correction) - model_mid;
+
+      foreach (hop_windows[k])
+        if (hop_windows[k].inst == inst && (hop_windows[k].port < 0 || hop_windows[k].port == port
+            || hop_windows[k].port == s.port)
+            && ((r.launch >= hop_windows[k].from_ns && r.launch <= hop_windows[k].until_ns)
+                || (s.t_point >= hop_windows[k].from_ns && s.t_point <= hop_windows[k].until_ns)))
+          waived = hop_windows[k].reason;
+      if (waived != "") begin
+        hop_errors_waived++;
+        if (error > worst_waived_hop_error[inst]) worst_waived_hop_error[inst] = error;
+        return;
+      end
       hop_errors_checked++;
-      if (error > worst_hop_error[inst]) worst_hop_error[inst] = error;
+      if (error > worst_hop_error[inst]) begin
+        worst_hop_error[inst] = error;
+        worst_hop_text[inst] = $sformatf(
+            "%s: port %0d %s seq %0d domain %0d (upstream seq %0d on port %0d, out at %0.1f ns) %0.2f ns: link delay %0.2f, timestamps %0.2f, rate ratio %0.2f, correction against the model %0.2f",
+            phase, port, m.name(), m.seq, m.domain, s.seq, s.port, r.launch, signed_error / NS,
+            link_term / NS, stamp_term / NS, rate_term / NS, model_term / NS);
+      end
       if (check_hop_budget && error > hop_budget_ns * NS)
-        fail($sformatf("inst %0d port %0d %s seq %0d: time error of this hop %0.2f ns, budget %0.1f ns",
-                       inst, port, m.name(), m.seq, error / NS, hop_budget_ns));
+        fail($sformatf("inst %0d port %0d %s seq %0d domain %0d: time error of this hop %0.2f ns, budget %0.1f ns (link delay %0.2f, timestamps %0.2f, rate ratio %0.2f, correction against the model %0.2f)",
+                       inst, port, m.name(), m.seq, m.domain, signed_error / NS, hop_budget_ns,
+                       link_term / NS, stamp_term / NS, rate_term / NS, model_term / NS));
+    endfunction
+
+    // Leave the hop check out on a port of an instance (every port, -1) from a time on, until
+    // hop_waive_end closes the span
+    function void hop_waive(int inst, int port, real from_ns, string reason);
+      hop_window w = new();
+      w.inst = inst;
+      w.port = port;
+      w.from_ns = from_ns;
+      w.until_ns = 1.0e30;
+      w.reason = reason;
+      hop_windows.push_back(w);
+    endfunction
+
+    function void hop_waive_end(int inst, int port, real until_ns);
+      foreach (hop_windows[k])
+        if (hop_windows[k].inst == inst && hop_windows[k].port == port && hop_windows[k].until_ns >= 1.0e29) begin
+          hop_windows[k].until_ns = until_ns;
+          $display("[scoreboard] hop check left out on inst %0d port %0d from %0.1f to %0.1f us: %s", inst, port,
+                   hop_windows[k].from_ns / 1000.0, until_ns / 1000.0, hop_windows[k].reason);
+        end
     endfunction
 
     function real magnitude(real value);
@@ -834,16 +978,33 @@ package wc_model_pkg;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!master_mask[inst][s.domain][p] || excluded(inst, p, s.t_pin)) continue;
         if (s.relayed[p] == 0)
-          fail($sformatf("inst %0d port %0d never relayed upstream Sync seq %0d received at %0.1f ns", inst, p, s.seq, s.t_pin));
+          fail($sformatf("inst %0d port %0d never relayed upstream Sync seq %0d of domain %0d received at %0.1f ns", inst, p,
+                         s.seq, s.domain, s.t_pin));
         else if (s.have_fup && s.follow_ups[p] == 0 && s.one_step_relays[p] == 0)
-          fail($sformatf("inst %0d port %0d relayed upstream Sync seq %0d but sent no Follow_Up for it", inst, p, s.seq));
+          fail($sformatf("inst %0d port %0d relayed upstream Sync seq %0d of domain %0d but sent no Follow_Up for it", inst, p,
+                         s.seq, s.domain));
       end
     endfunction
 
+    // A two-step Sync whose upstream Follow_Up came gets its own Follow_Up
+    function void follow_up_check(int inst, relay_record r);
+      if (!check_every_follow_up || r.final_checked || !r.two_step || r.t_pin < relay_check_from
+          || excluded(inst, r.port, r.t_pin) || !r.upstream.have_fup)
+        return;
+      r.final_checked = 1;
+      if (!r.fup_seen)
+        fail($sformatf("inst %0d port %0d sent two-step Sync seq %0d of domain %0d at %0.1f ns (length %0d) and no Follow_Up for it",
+                       inst, r.port, r.seq, r.domain, r.t_pin, r.length));
+    endfunction
+
     function void drain(real now);
-      for (int i = 0; i < MAX_INST; i++)
+      for (int i = 0; i < MAX_INST; i++) begin
         while (upstream[i].size() != 0 && upstream[i][0].t_pin < now - 60000.0)
           final_relay_check(i, upstream[i].pop_front());
+        for (int p = 0; p < NUM_PORTS; p++)
+          for (int k = 0; k < relays[i][p].size(); k++)
+            if (relays[i][p][k].t_pin < now - 60000.0) follow_up_check(i, relays[i][p][k]);
+      end
     endfunction
 
     // Requests that had time to be answered were answered once, with a follow-up
@@ -882,8 +1043,10 @@ package wc_model_pkg;
           line = {line, $sformatf(" %0d:%0d/%0d/%0d/%0d", p, emitted[i][p][T_SYNC], emitted[i][p][T_FOLLOW_UP],
                                   emitted[i][p][T_PDELAY_REQ], emitted[i][p][T_PDELAY_RESP])};
         $display("[scoreboard] inst %0d sent Sync/Follow_Up/Pdelay_Req/Pdelay_Resp per port:%s", i, line);
-        $display("[scoreboard] inst %0d time error of relayed Syncs against the grandmaster, worst %0.2f ns, of this hop alone %0.2f ns",
-                 i, worst_time_error[i] / NS, worst_hop_error[i] / NS);
+        $display("[scoreboard] inst %0d time error of relayed Syncs against the grandmaster, worst %0.2f ns, of this hop alone %0.2f ns outside the waived spans, %0.2f ns inside them",
+                 i, worst_time_error[i] / NS, worst_hop_error[i] / NS, worst_waived_hop_error[i] / NS);
+        if (i == 0) $display("[scoreboard] hop errors checked %0d, left out in waived spans %0d", hop_errors_checked, hop_errors_waived);
+        if (worst_hop_text[i] != "") $display("[scoreboard] inst %0d worst hop error, %s", i, worst_hop_text[i]);
         for (int p = 0; p < NUM_PORTS; p++)
           for (int d = 0; d < 2; d++)
             if (window[i][p][d].jumps != 0)

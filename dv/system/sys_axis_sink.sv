@@ -18,6 +18,7 @@ module sys_axis_sink #(
     input  int          ready_pct,
     input  bit          hold,
     input  bit          send_cpl,
+    input  bit          drop,
     input  bit          check_reset,
     output int          frames,
     output logic [ 7:0] frame      [FRAME_MAX],
@@ -110,10 +111,15 @@ module sys_axis_sink #(
     forever begin
       @(posedge clk);
       cpl_valid <= 1'b0;
+      cpl_dropped <= 1'b0;
       if (pending_tags.size() != 0 && rst_n) begin
         repeat ($urandom_range(6, 1)) @(posedge clk);
-        cpl_valid <= 1'b1;
-        cpl_tag   <= pending_tags.pop_front();
+        // A core reset in the wait empties the queue
+        if (pending_tags.size() != 0) begin
+          cpl_valid   <= 1'b1;
+          cpl_tag     <= pending_tags.pop_front();
+          cpl_dropped <= drop;
+        end
       end
     end
   end

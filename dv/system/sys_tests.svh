@@ -616,6 +616,7 @@ int log_length[NP][512];
 int log_beats[NP][512];
 bit log_header_ok[NP][512];
 logic [7:0] log_tag[NP][512];
+logic [63:0] log_corr[NP][512];
 
 for (genvar p = 0; p < NP; p++) begin : g_log
   initial begin
@@ -631,6 +632,7 @@ for (genvar p = 0; p < NP; p++) begin : g_log
       log_length[p][seen-1] = sink_length[p];
       log_beats[p][seen-1] = sink_beats[p];
       log_tag[p][seen-1] = sink_tag[p];
+      for (int b = 0; b < 8; b++) log_corr[p][seen-1][63-8*b-:8] = sink_frame[p][22+b];
       log_header_ok[p][seen-1] =
           {sink_frame[p][0], sink_frame[p][1], sink_frame[p][2], sink_frame[p][3],
            sink_frame[p][4], sink_frame[p][5]} == GPTP_DA &&
@@ -1222,8 +1224,10 @@ task automatic test_link();
   for (int d = 0; d < ND; d++) reg_expect(A_ROLE + 16'(4 * d), 32'h0, "ROLE without asCapable");
 endtask
 
-// Pdelay peer: answers every Pdelay_Req that leaves port p's shim
+// Pdelay peer: answers every Pdelay_Req that leaves port p's shim. peer_mode 1 stays
+// silent, 2 sends the response twice and 3 sends no follow-up.
 bit peer_on[NP];
+int peer_mode[NP];
 real peer_scale;
 
 function automatic logic [79:0] peer_time(input realtime when, input real offset);
@@ -1251,12 +1255,22 @@ task automatic pdelay_peer(input int p);
     t1_time = mon_sfd[p];
     t2 = peer_time(t1_time, 0.0);
     #1500;
+    if (peer_mode[p] == 1) continue;
     build_ptp(p, MSG_PDELAY_RESP, SDO_CMLDS, 8'd0, 54, seq, 16'h0200, 60);
     put48(48, t2[79:32]);
     put32(54, t2[31:0]);
     put64(58, requesting[79:16]);
     put16(66, requesting[15:0]);
     rx_send(p, 1'b0, -1, 1'b1);
+    if (peer_mode[p] == 2) begin
+      build_ptp(p, MSG_PDELAY_RESP, SDO_CMLDS, 8'd0, 54, seq, 16'h0200, 60);
+      put48(48, t2[79:32]);
+      put32(54, t2[31:0]);
+      put64(58, requesting[79:16]);
+      put16(66, requesting[15:0]);
+      rx_send(p, 1'b0, -1, 1'b1);
+    end
+    if (peer_mode[p] == 3) continue;
     t3 = peer_time(rx_sfd[p], -300.0);
     build_ptp(p, MSG_PDELAY_RESP_FUP, SDO_CMLDS, 8'd0, 54, seq, 16'h0000, 60);
     put48(48, t3[79:32]);

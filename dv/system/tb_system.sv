@@ -242,6 +242,9 @@ module tb_system;
       .rready(s_axil_rready)
   );
 
+  // Ports whose shim may insert one-step corrections
+  bit shim_edits[NP];
+
   // Frame sources and monitors, indexed by port number
   logic [7:0] rx_frame[NP][FRAME_MAX];
   int rx_length[NP];
@@ -255,6 +258,7 @@ module tb_system;
   int tx_length[NP];
   int tx_error_at[NP];
   int tx_lane[NP];
+  int tx_lane_force[NP];
   int tx_request[NP];
   int tx_served[NP];
   realtime tx_sfd[NP];
@@ -316,9 +320,10 @@ module tb_system;
         .end_time(mon_end[p])
     );
 
-    // The shim never alters data or enable; only tx_er may be raised
+    // The shim never alters data or enable, except in one-step Syncs; only tx_er may be raised
     always @(posedge gmii_tx_clk[p]) begin
-      if (gmii_txd_out[p] !== gmii_txd_in[p] || gmii_tx_en_out[p] !== gmii_tx_en_in[p])
+      if (gmii_tx_en_out[p] !== gmii_tx_en_in[p] ||
+          (!shim_edits[p] && gmii_txd_out[p] !== gmii_txd_in[p]))
         $error("port %0d: GMII shim changed data or enable", p);
       if (gmii_tx_er_in[p] && !gmii_tx_er_out[p]) $error("port %0d: GMII shim dropped tx_er", p);
       if (gmii_tx_er_out[p] && !gmii_tx_er_in[p] && !gmii_tx_en_in[p])
@@ -382,7 +387,8 @@ module tb_system;
           if (!xgmii_txc_out[x][lane] || xgmii_txd_out[x][8*lane+:8] !== xgmii_txd_in[x][8*lane+:8])
             $error("port %0d: XGMII shim changed control lane %0d", P, lane);
         end else if (xgmii_txc_out[x][lane] !== 1'b0 ||
-                     xgmii_txd_out[x][8*lane+:8] !== xgmii_txd_in[x][8*lane+:8]) begin
+                     (!shim_edits[P] && xgmii_txd_out[x][8*lane+:8] !== xgmii_txd_in[x][8*lane+:8]))
+        begin
           if (!(xgmii_txc_out[x][lane] === 1'b1 && xgmii_txd_out[x][8*lane+:8] == 8'hFE))
             $error("port %0d: XGMII shim changed data lane %0d", P, lane);
         end
@@ -394,7 +400,10 @@ module tb_system;
   int sink_ready_pct[NP];
   bit sink_hold[NP];
   bit sink_cpl[NP];
+  bit sink_drop[NP];
   bit forward[NP];
+  bit mac_hold[NP];
+  bit mac_corrupt_length[NP];
   int sink_frames[NP];
   logic [7:0] sink_frame[NP][FRAME_MAX];
   int sink_length[NP];
@@ -422,6 +431,7 @@ module tb_system;
         .ready_pct(sink_ready_pct[p]),
         .hold(sink_hold[p]),
         .send_cpl(sink_cpl[p]),
+        .drop(sink_drop[p]),
         .check_reset(reset_checks),
         .frames(sink_frames[p]),
         .frame(sink_frame[p]),
@@ -435,6 +445,7 @@ module tb_system;
     // Frames taken from the stream go out through the shim
     initial begin
       int taken;
+      int length;
       taken = 0;
       forever begin
         @(posedge clk);
@@ -442,7 +453,16 @@ module tb_system;
         taken = sink_frames[p];
         if (!forward[p]) continue;
         for (int i = 0; i < FRAME_MAX; i++) mac_stage[p][i] = sink_frame[p][i];
-        mac_send(p, sink_length[p]);
+        length = sink_length[p];
+
+        // A MAC fault on request: the next Sync leaves with messageLength 16
+        if (mac_corrupt_length[p] && mac_stage[p][14][3:0] == MSG_SYNC) begin
+          mac_stage[p][16] = 8'h00;
+          mac_stage[p][17] = 8'h10;
+          mac_corrupt_length[p] = 1'b0;
+        end
+        while (mac_hold[p]) @(posedge clk);
+        mac_send(p, length);
       end
     end
   end
@@ -591,6 +611,7 @@ module tb_system;
     tx_length[p] = length + 4;
     tx_error_at[p] = error_at;
     tx_lane[p] = ($urandom_range(1, 0) == 1) ? 4 : 0;
+    if (tx_lane_force[p] >= 0) tx_lane[p] = tx_lane_force[p];
     tx_request[p] = tx_request[p] + 1;
     if (wait_done) wait (tx_served[p] == tx_request[p]);
   endtask
@@ -665,6 +686,7 @@ module tb_system;
   endtask
 
   `include "sys_tests.svh"
+  `include "sys_tests_flow.svh"
 
   initial begin
     string test;
@@ -680,7 +702,12 @@ module tb_system;
       sink_ready_pct[p] = 100;
       sink_hold[p] = 1'b0;
       sink_cpl[p] = 1'b1;
+      sink_drop[p] = 1'b0;
       forward[p] = 1'b1;
+      mac_hold[p] = 1'b0;
+      mac_corrupt_length[p] = 1'b0;
+      shim_edits[p] = 1'b0;
+      tx_lane_force[p] = -1;
     end
     if (!$value$plusargs("TEST=%s", test)) test = "regs";
     $display("tb_system: test %s", test);
@@ -732,6 +759,34 @@ module tb_system;
       "roles":
       fork
         test_roles();
+      join
+      "discards":
+      fork
+        test_discards();
+      join
+      "pdelay_faults":
+      fork
+        test_pdelay_faults();
+      join
+      "bmca":
+      fork
+        test_bmca_flow();
+      join
+      "bmca_burst":
+      fork
+        test_bmca_burst();
+      join
+      "onestep":
+      fork
+        test_onestep_flow();
+      join
+      "onestep_mismatch":
+      fork
+        test_onestep_mismatch();
+      join
+      "windows":
+      fork
+        test_windows();
       join
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase

@@ -105,73 +105,137 @@ module wc_dut_harness
     xgmii_tx_rst_n = {NX{value}};
   endtask
 
+  // The chain's gate-level run puts the synthesized netlist, its modules renamed, in place of
+  // one instance
+`ifdef WC_GATE_NETLIST
+  localparam bit NETLIST = INST == `WC_GATE_INST;
+`else
+  localparam bit NETLIST = 0;
+`endif
+
   `ifndef WC_DUT
   `define WC_DUT wc_gptp
   `endif
 
-  `WC_DUT #(.CFG(CFG)) dut (
-      .clk(core_clk),
-      .rst_n(rst_n),
-      .gmii_rx_clk(gmii_rx_clk),
-      .gmii_rx_rst_n(gmii_rx_rst_n),
-      .gmii_rxd(gmii_rxd),
-      .gmii_rx_dv(gmii_rx_dv),
-      .gmii_rx_er(gmii_rx_er),
-      .gmii_tx_clk(gmii_tx_clk),
-      .gmii_tx_rst_n(gmii_tx_rst_n),
-      .gmii_txd_in(gmii_txd_in),
-      .gmii_tx_en_in(gmii_tx_en_in),
-      .gmii_tx_er_in(gmii_tx_er_in),
-      .gmii_txd_out(gmii_txd_out),
-      .gmii_tx_en_out(gmii_tx_en_out),
-      .gmii_tx_er_out(gmii_tx_er_out),
-      .xgmii_rx_clk(xgmii_rx_clk),
-      .xgmii_rx_rst_n(xgmii_rx_rst_n),
-      .xgmii_rxd(xgmii_rxd),
-      .xgmii_rxc(xgmii_rxc),
-      .xgmii_tx_clk(xgmii_tx_clk),
-      .xgmii_tx_rst_n(xgmii_tx_rst_n),
-      .xgmii_txd_in(xgmii_txd_in),
-      .xgmii_txc_in(xgmii_txc_in),
-      .xgmii_txd_out(xgmii_txd_out),
-      .xgmii_txc_out(xgmii_txc_out),
-      .link_up(link_up),
-      .m_axis_tdata(m_axis_tdata),
-      .m_axis_tkeep(m_axis_tkeep),
-      .m_axis_tlast(m_axis_tlast),
-      .m_axis_tuser(m_axis_tuser),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .cpl_valid(cpl_valid),
-      .cpl_tag(cpl_tag),
-      .cpl_dropped(cpl_dropped),
-      .s_axil_awaddr(awaddr),
-      .s_axil_awprot(awprot),
-      .s_axil_awvalid(awvalid),
-      .s_axil_awready(awready),
-      .s_axil_wdata(wdata),
-      .s_axil_wstrb(wstrb),
-      .s_axil_wvalid(wvalid),
-      .s_axil_wready(wready),
-      .s_axil_bresp(bresp),
-      .s_axil_bvalid(bvalid),
-      .s_axil_bready(bready),
-      .s_axil_araddr(araddr),
-      .s_axil_arprot(arprot),
-      .s_axil_arvalid(arvalid),
-      .s_axil_arready(arready),
-      .s_axil_rdata(rdata),
-      .s_axil_rresp(rresp),
-      .s_axil_rvalid(rvalid),
-      .s_axil_rready(rready),
-      .event_in(event_in),
-      .pps_out(pps_out),
-      .trigger_out(trigger_out),
-      .time_seconds(time_seconds),
-      .time_nanoseconds(time_nanoseconds),
-      .time_valid(time_valid),
+  // Port connections of the instance, RTL or netlist
+  `define WC_DUT_PORTS \
+      .clk(core_clk), \
+      .rst_n(rst_n), \
+      .gmii_rx_clk(gmii_rx_clk), \
+      .gmii_rx_rst_n(gmii_rx_rst_n), \
+      .gmii_rxd(gmii_rxd), \
+      .gmii_rx_dv(gmii_rx_dv), \
+      .gmii_rx_er(gmii_rx_er), \
+      .gmii_tx_clk(gmii_tx_clk), \
+      .gmii_tx_rst_n(gmii_tx_rst_n), \
+      .gmii_txd_in(gmii_txd_in), \
+      .gmii_tx_en_in(gmii_tx_en_in), \
+      .gmii_tx_er_in(gmii_tx_er_in), \
+      .gmii_txd_out(gmii_txd_out), \
+      .gmii_tx_en_out(gmii_tx_en_out), \
+      .gmii_tx_er_out(gmii_tx_er_out), \
+      .xgmii_rx_clk(xgmii_rx_clk), \
+      .xgmii_rx_rst_n(xgmii_rx_rst_n), \
+      .xgmii_rxd(xgmii_rxd), \
+      .xgmii_rxc(xgmii_rxc), \
+      .xgmii_tx_clk(xgmii_tx_clk), \
+      .xgmii_tx_rst_n(xgmii_tx_rst_n), \
+      .xgmii_txd_in(xgmii_txd_in), \
+      .xgmii_txc_in(xgmii_txc_in), \
+      .xgmii_txd_out(xgmii_txd_out), \
+      .xgmii_txc_out(xgmii_txc_out), \
+      .link_up(link_up), \
+      .m_axis_tdata(m_axis_tdata), \
+      .m_axis_tkeep(m_axis_tkeep), \
+      .m_axis_tlast(m_axis_tlast), \
+      .m_axis_tuser(m_axis_tuser), \
+      .m_axis_tvalid(m_axis_tvalid), \
+      .m_axis_tready(m_axis_tready), \
+      .cpl_valid(cpl_valid), \
+      .cpl_tag(cpl_tag), \
+      .cpl_dropped(cpl_dropped), \
+      .s_axil_awaddr(awaddr), \
+      .s_axil_awprot(awprot), \
+      .s_axil_awvalid(awvalid), \
+      .s_axil_awready(awready), \
+      .s_axil_wdata(wdata), \
+      .s_axil_wstrb(wstrb), \
+      .s_axil_wvalid(wvalid), \
+      .s_axil_wready(wready), \
+      .s_axil_bresp(bresp), \
+      .s_axil_bvalid(bvalid), \
+      .s_axil_bready(bready), \
+      .s_axil_araddr(araddr), \
+      .s_axil_arprot(arprot), \
+      .s_axil_arvalid(arvalid), \
+      .s_axil_arready(arready), \
+      .s_axil_rdata(rdata), \
+      .s_axil_rresp(rresp), \
+      .s_axil_rvalid(rvalid), \
+      .s_axil_rready(rready), \
+      .event_in(event_in), \
+      .pps_out(pps_out), \
+      .trigger_out(trigger_out), \
+      .time_seconds(time_seconds), \
+      .time_nanoseconds(time_nanoseconds), \
+      .time_valid(time_valid), \
       .irq(irq)
-  );
+
+  if (NETLIST) begin : gate
+`ifdef WC_GATE_NETLIST
+    wc_gptp_netlist dut (
+        `WC_DUT_PORTS
+    );
+`endif
+  end else begin : rtl
+    `WC_DUT #(.CFG(CFG)) dut (
+        `WC_DUT_PORTS
+    );
+  end
+  `undef WC_DUT_PORTS
+
+`ifdef WC_GATE_INST
+  if (INST == `WC_GATE_INST) begin : xcheck
+    wc_gate_xcheck #(
+        .INST(INST),
+        .NP  (NP),
+        .NG  (NG),
+        .NX  (NX),
+        .ND  (ND)
+    ) check (
+        .clk(core_clk),
+        .rst_n(rst_n),
+        .gmii_tx_clk(gmii_tx_clk),
+        .gmii_tx_rst_n(gmii_tx_rst_n),
+        .gmii_txd_out(gmii_txd_out),
+        .gmii_tx_en_out(gmii_tx_en_out),
+        .gmii_tx_er_out(gmii_tx_er_out),
+        .xgmii_tx_clk(xgmii_tx_clk),
+        .xgmii_tx_rst_n(xgmii_tx_rst_n),
+        .xgmii_txd_out(xgmii_txd_out),
+        .xgmii_txc_out(xgmii_txc_out),
+        .m_axis_tdata(m_axis_tdata),
+        .m_axis_tkeep(m_axis_tkeep),
+        .m_axis_tlast(m_axis_tlast),
+        .m_axis_tuser(m_axis_tuser),
+        .m_axis_tvalid(m_axis_tvalid),
+        .s_axil_awready(awready),
+        .s_axil_wready(wready),
+        .s_axil_bresp(bresp),
+        .s_axil_bvalid(bvalid),
+        .s_axil_arready(arready),
+        .s_axil_rdata(rdata),
+        .s_axil_rresp(rresp),
+        .s_axil_rvalid(rvalid),
+        .pps_out(pps_out),
+        .trigger_out(trigger_out),
+        .time_seconds(time_seconds),
+        .time_nanoseconds(time_nanoseconds),
+        .time_valid(time_valid),
+        .irq(irq)
+    );
+  end
+`endif
 
   wc_axil_master axil (
       .clk(core_clk),

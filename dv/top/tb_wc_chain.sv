@@ -239,8 +239,6 @@ module tb_wc_chain;
   task automatic finish(int min_relays);
     int status;
     if (shared_run) begin
-      check(!sb.check_hop_budget || sb.hop_errors_checked - case_hops_at >= min_relays,
-            $sformatf("only %0d hop errors measured, %0d needed", sb.hop_errors_checked - case_hops_at, min_relays));
       case_end(min_relays);
       return;
     end
@@ -699,7 +697,8 @@ module tb_wc_chain;
     case_errors_at = sb.errors;
     case_relays_at = sb.relay_checked;
     case_mac_errors_at = a.mac_errors() + b.mac_errors();
-    case_hops_at = sb.hop_errors_checked;
+    case_hops_at = sb.hop_errors_checked + sb.hop_errors_waived;
+    sb.phase = name;
     in_case = 1;
     $display("[tb] case %s at %0.1f us", name, $realtime / 1000.0);
     $fflush();
@@ -713,6 +712,9 @@ module tb_wc_chain;
     sb.final_response_check($realtime);
     check(sb.relay_checked - case_relays_at >= min_relays,
           $sformatf("only %0d relayed corrections checked, %0d needed", sb.relay_checked - case_relays_at, min_relays));
+    check(!sb.check_hop_budget || sb.hop_errors_checked + sb.hop_errors_waived - case_hops_at >= min_relays,
+          $sformatf("only %0d hop errors measured, %0d needed", sb.hop_errors_checked + sb.hop_errors_waived - case_hops_at,
+                    min_relays));
     check(a.mac_errors() + b.mac_errors() == case_mac_errors_at, "MAC BFM protocol errors");
     close_dump();
     case_verdict();
@@ -864,7 +866,7 @@ module tb_wc_chain;
   task automatic onestep_bring_up(real ppm_a, real ppm_b);
     one_step = 1;
     one_step_a = 10'h3FF;
-    sb.check_hop_budget = 0;
+    sb.check_hop_budget = 1;
     bring_up(ppm_a, ppm_b, 0);
     for (int d = 1; d < 4; d++) begin
       a.set_roles(d, 10'h3FF & ~(10'h001 << d), 10'h001 << d);
@@ -921,7 +923,6 @@ module tb_wc_chain;
           $sformatf("one-step Syncs in lane 0 %0d, in lane 4 %0d", sb.one_step_lanes[0] - lanes_before[0],
                     sb.one_step_lanes[1] - lanes_before[1]));
     check(sb.negative_corrections > negative_before, "no negative incoming correction checked");
-    sb.check_hop_budget = 0;
     case_end(count * 18);
   endtask
 
@@ -1355,10 +1356,13 @@ module tb_wc_chain;
     #10us;
     for (int p = 1; p < NP; p++) sb.sample_hold_until[0][p] = $realtime;
 
-    // Port 5 with one-step off takes a new latency, which the next one-step Syncs carry
+    // Port 5 with one-step off takes a new latency, which the next one-step Syncs carry. The
+    // register then claims 40.2 ns more than the path has, so port 5's Syncs carry 40.2 ns too
+    // much correction until it is restored, and that span is left out of the hop check.
     change = $realtime;
     sb.sample_hold_from[0][5] = change - 3000.0;
     sb.sample_hold_until[0][5] = change + 5000.0;
+    sb.hop_waive(0, 5, change, "EGRESS_LATENCY of port 5 moved by 40.2 ns on purpose");
     a.set_one_step(one_step_a & ~10'h020);
     write_latency(5, GMII_PATH_LATENCY + moved);
     a.set_one_step(one_step_a);
@@ -1374,6 +1378,7 @@ module tb_wc_chain;
     a.set_one_step(one_step_a & ~10'h020);
     write_latency(5, GMII_PATH_LATENCY);
     a.set_one_step(one_step_a);
+    sb.hop_waive_end(0, 5, $realtime + 1000.0);
     #10us;
     case_end(scaled(6, 12) * 18);
   endtask
@@ -1407,6 +1412,279 @@ module tb_wc_chain;
     sb.relay_check_from = $realtime;
     run_syncs(scaled(2, 3), 30us);
     case_end(scaled(2, 3) * 18);
+  endtask
+
+  // Domain grandmasters on A's ports 1 to 3 send one-step or two-step Syncs
+  task automatic set_partner_one_step(bit on);
+    net[0].port[1].partner.node.one_step = on;
+    net[0].port[2].partner.node.one_step = on;
+    net[0].port[3].partner.node.one_step = on;
+  endtask
+
+  // Roles of domains 1 to 3: A's port d is the slave port of domain d, and A's port 8 a master
+  // port facing B's slave port. A and B learn on port 8 that the other is gPTP-capable about
+  // 1 ms after the bring-up, and a port that went down has forgotten its partner's Signaling,
+  // which the partners therefore send again.
+  task automatic wait_chain_domains();
+    real start = $realtime;
+    bit ready, signalled = 0;
+    do begin
+      ready = 1;
+      for (int d = 1; d < 4; d++) begin
+        logic [31:0] value_a, value_b;
+        a.read_reg(16'h0088 + 16'(4 * d), value_a);
+        b.read_reg(16'h0088 + 16'(4 * d), value_b);
+        if (value_a[2*d+:2] != wc_pkg::ROLE_SLAVE || value_a[2*CHAIN_PORT+:2] != wc_pkg::ROLE_MASTER
+            || value_b[2*CHAIN_PORT+:2] != wc_pkg::ROLE_SLAVE)
+          ready = 0;
+      end
+      if (!ready && !signalled) begin
+        ->signal_capable;
+        signalled = 1;
+      end
+      if (!ready) #20us;
+    end while (!ready && $realtime - start < 1.5e6);
+    if (!ready) give_up("the ports of A and B did not take their roles in domains 1 to 3 within 1.5 ms");
+  endtask
+
+  function automatic int domain_syncs_after(int p, int domain, real after);
+    wire_frame seen[$];
+    int count = 0;
+    a.tx_seen(p, seen);
+    foreach (seen[i]) begin
+      ptp_msg m;
+      if (seen[i].t_pin <= after) continue;
+      m = parse_frame(seen[i].data);
+      if (m != null && m.msg_type == T_SYNC && m.domain == domain) count++;
+    end
+    return count;
+  endfunction
+
+  // DR-13, receipt-timeout half: the MACs of ports 4 and 9 stall with both frame-buffer slots
+  // holding two-step Syncs of domains 1 and 2, so domain 0's one-step Sync is loaded into their
+  // shims and waits for a slot. The upstream then stays silent until domain 0's Sync receipt
+  // timeout (interval 2^-12 s, syncReceiptTimeout 1) withdraws it.
+  task automatic onestep_receipt_timeout();
+    int stalled[2] = '{4, 9};
+    longint tick = NS_PER_SEC * SCALE / 4096;
+    real delay = cable_delay[0][GM_PORT] + 0.5 * cable_asymmetry[0][GM_PORT];
+    real start, boundary, arrival, fired = 0.0, resume;
+    logic [31:0] value, discards_before[2], discards_after;
+    real latency_before[2][2] = sb.worst_latency;
+    start = $realtime;
+    foreach (stalled[k]) sb.exclude(0, stalled[k], start, 1.0e30);
+
+    // Shortest interval and timeout on domain 0's slave port. The slave ports of domains 1 and
+    // 2 get 1 s, so their Syncs held in the stalled MACs keep their Follow_Ups. A
+    // syncReceiptTimeout of 0 would put the deadline at the tick of the Sync itself, so 1 is
+    // the shortest that times anything.
+    a.write_reg(a.r_log_sync(GM_PORT, 0), 32'hF4);
+    a.write_reg(a.r_log_sync(1, 1), 32'h00);
+    a.write_reg(a.r_log_sync(2, 2), 32'h00);
+    a.write_reg(16'h0058, 32'h00FD_0301);
+    foreach (stalled[k]) a.read_reg(16'h1000 + 16'(4 * (24 * stalled[k] + 16)), discards_before[k]);
+
+    // Both frame-buffer slots of the stalled ports taken by two-step Syncs
+    foreach (stalled[k]) a.set_mac(stalled[k], 0, 0, 2);
+    set_partner_one_step(0);
+    #2us;
+    partner_sync(1);
+    #1us;
+    partner_sync(2);
+    #5us;
+
+    // Domain 0's Sync reaches A at least 15 us before a 2^-12 s boundary of A's LocalClock,
+    // which is the timeout's deadline, so the slots are loaded well before it
+    boundary = sb.next_boundary(0, GM_PORT, DIR_RX, $realtime + delay + 1000.0, tick);
+    if (boundary - $realtime - delay < 15000.0) begin
+      wait_until(boundary + 1000.0);
+      boundary = sb.next_boundary(0, GM_PORT, DIR_RX, $realtime + delay + 1000.0, tick);
+    end
+    a.write_reg(16'h0070, 32'(1) << wc_pkg::IRQ_SYNC_TIMEOUT);
+    `GM.send_sync();
+    arrival = `GM.last_sync_launch + delay;
+    while ($realtime < boundary + 244140.625 + 8000.0) begin
+      #2us;
+      a.read_reg(16'h0070, value);
+      if (value[wc_pkg::IRQ_SYNC_TIMEOUT]) begin
+        fired = $realtime;
+        break;
+      end
+    end
+    if (fired == 0.0) give_up("domain 0's Sync receipt timeout never raised its interrupt");
+    $display("[tb] Sync at A %0.1f us before a 2^-12 s boundary, receipt timeout seen %0.1f us after the boundary",
+             (boundary - arrival) / 1000.0, (fired - boundary) / 1000.0);
+    check(fired > boundary, $sformatf("receipt timeout seen %0.1f us before its deadline", (boundary - fired) / 1000.0));
+    foreach (stalled[k])
+      check(domain_syncs_after(stalled[k], 0, start) == 0,
+            $sformatf("port %0d sent domain 0's Sync through a stalled MAC", stalled[k]));
+
+    // The MACs take their frames again: the Syncs of domains 1 and 2 leave with their
+    // Follow_Ups, and domain 0's withdrawn Sync never leaves
+    #5us;
+    foreach (stalled[k]) a.set_mac(stalled[k], 100, 0, 2);
+    #25us;
+    for (int p = 0; p < NP; p++)
+      check(domain_syncs_after(p, 0, fired) == 0,
+            $sformatf("port %0d of A sent a Sync of domain 0 after the receipt timeout", p));
+    foreach (stalled[k]) begin
+      check(domain_syncs_after(stalled[k], 1, start) == 1 && domain_syncs_after(stalled[k], 2, start) == 1,
+            $sformatf("port %0d did not send the Syncs of domains 1 and 2 held in its MAC", stalled[k]));
+      a.read_reg(16'h1000 + 16'(4 * (24 * stalled[k] + 16)), discards_after);
+      check(discards_after != discards_before[k],
+            $sformatf("no Sync discard counted on port %0d at the receipt timeout", stalled[k]));
+    end
+
+    // Settings back, then the next Syncs go one-step on the ports whose slot was cleared
+    a.write_reg(16'h0058, 32'h00FD_0303);
+    a.write_reg(a.r_log_sync(1, 1), 32'hF4);
+    a.write_reg(a.r_log_sync(2, 2), 32'hF4);
+    set_partner_one_step(1);
+    #10us;
+    foreach (stalled[k]) sb.exclude(0, stalled[k], start, $realtime);
+    // Relays held in the stalled MACs say nothing of the relay latency
+    sb.worst_latency = latency_before;
+    resume = $realtime;
+    sb.relay_check_from = resume;
+    run_syncs(2, 30us);
+    expect_one_step(0, 10'h3FE, resume, "after the receipt timeout with loaded slots");
+    case_end(2 * 18);
+  endtask
+
+  // One-step Syncs of four domains reach A within the same microsecond while every partner
+  // sends a Pdelay_Req, the partners of the relaying ports load A's receive side, and A's MACs
+  // send maximum-size frames on alternate ports each round. A Sync of a one-step upstream that
+  // leaves a one-step port with twoStepFlag set is a fallback, unless the port sent another
+  // domain's Sync of the round one-step, since a port holds one one-step Sync at a time. A
+  // fallback on an idle line (more than 32 idle bytes ahead of its preamble) fails the case.
+  task automatic onestep_fallback_load();
+    int rounds = scaled(6, 12);
+    int fallbacks = 0, idle_fallbacks = 0, slot_held = 0, one_step_count = 0, missing_follow_ups = 0;
+    int busy_syncs = 0, idle_syncs = 0;
+    real start;
+    wait_chain_domains();
+    start = $realtime;
+    sb.check_every_follow_up = 1;
+    sb.log_syncs = 1;
+    sb.sync_log.delete();
+    for (int p = 4; p < NP; p++) if (p != CHAIN_PORT) partner_background[0][p] = 1;
+    for (int k = 0; k < rounds; k++) begin
+      for (int p = 0; p < NP; p++) a.set_port_background(p, (p + k) % 2);
+      #3us;
+      ->burst;
+      fork
+        partner_sync(0);
+        partner_sync(1);
+        partner_sync(2);
+        partner_sync(3);
+      join
+      #30us;
+    end
+    for (int p = 0; p < NP; p++) begin
+      a.set_port_background(p, 0);
+      partner_background[0][p] = 0;
+    end
+    #20us;
+
+    // Syncs of both instances in the rounds, by port and domain
+    foreach (sb.sync_log[i]) begin
+      relay_record r = sb.sync_log[i];
+      bit other_one_step = 0;
+      bit idle;
+      if (r.launch < start || r.upstream == null || !r.upstream.one_step) continue;
+      if (!r.two_step) begin
+        one_step_count++;
+        continue;
+      end
+      foreach (sb.sync_log[j])
+        if (sb.sync_log[j].inst == r.inst && sb.sync_log[j].port == r.port && !sb.sync_log[j].two_step
+            && sb.sync_log[j].domain != r.domain
+            && sb.sync_log[j].launch > r.launch - 10000.0 && sb.sync_log[j].launch < r.launch + 10000.0)
+          other_one_step = 1;
+      if (other_one_step) begin
+        slot_held++;
+        continue;
+      end
+      idle = r.gap_bytes > 32.0;
+      fallbacks++;
+      if (idle) idle_fallbacks++;
+      if (!r.fup_seen) missing_follow_ups++;
+      $display("[tb] fallback: instance %0d port %0d domain %0d seq %0d at %0.1f us, messageLength %0d, %0.0f idle bytes ahead (%s line), Follow_Up %s",
+               r.inst, r.port, r.domain, r.seq, r.launch / 1000.0, r.length, r.gap_bytes, idle ? "idle" : "busy",
+               r.fup_seen ? "sent" : "missing");
+    end
+    foreach (sb.sync_log[i])
+      if (sb.sync_log[i].launch >= start && sb.sync_log[i].upstream != null && sb.sync_log[i].upstream.one_step) begin
+        if (sb.sync_log[i].gap_bytes > 32.0) idle_syncs++;
+        else busy_syncs++;
+      end
+    $display("[tb] %0d rounds of four domains: %0d Syncs one-step, %0d two-step behind another domain's one-step Sync, %0d fallbacks (%0d on an idle line); %0d Syncs met an idle line, %0d a busy one",
+             rounds, one_step_count, slot_held, fallbacks, idle_fallbacks, idle_syncs, busy_syncs);
+    check(idle_syncs >= rounds * 4 && busy_syncs >= rounds * 4,
+          $sformatf("%0d Syncs met an idle line and %0d a busy one", idle_syncs, busy_syncs));
+    check(missing_follow_ups == 0, $sformatf("%0d fallbacks without a Follow_Up", missing_follow_ups));
+    check(idle_fallbacks == 0, $sformatf("%0d one-step Syncs fell back on an idle line", idle_fallbacks));
+    sb.log_syncs = 0;
+    sb.sync_log.delete();
+    case_end(rounds * 36);
+    sb.check_every_follow_up = 0;
+  endtask
+
+  // Fixed-seed generator of the write instants, so that they do not depend on the cases before
+  int unsigned write_seed = 32'h2545_F491;
+
+  function automatic int unsigned next_random();
+    write_seed ^= write_seed << 13;
+    write_seed ^= write_seed >> 17;
+    write_seed ^= write_seed << 5;
+    return write_seed;
+  endfunction
+
+  function automatic bit [NP-1:0] one_step_now();
+    return sb.one_step_ports[0];
+  endfunction
+
+  // ONE_STEP_ENABLE written at random instants while four domains relay one-step Syncs. Every
+  // Follow_Up matches a two-step Sync sent before it on its port, every two-step Sync gets its
+  // Follow_Up, and every one-step Sync carries the model's correction. A one-step Sync is legal
+  // on a port whose bit was set at some time between the Sync's arrival and its departure.
+  task automatic onestep_enable_writes();
+    int rounds = scaled(6, 12);
+    int writes = 0;
+    bit writing = 1;
+    wait_chain_domains();
+    sb.check_every_follow_up = 1;
+    sb.one_step_write(0, one_step_now(), $realtime);
+    fork
+      while (writing) begin
+        bit [NP-1:0] mask = NP'(next_random());
+        #(100.0 + real'(next_random() % 3000));
+        a.write_reg(16'h0064, 32'(mask));
+        sb.one_step_write(0, mask, $realtime);
+        writes++;
+      end
+      begin
+        for (int k = 0; k < rounds; k++) begin
+          fork
+            partner_sync(0);
+            partner_sync(1);
+            partner_sync(2);
+            partner_sync(3);
+          join
+          #20us;
+        end
+        writing = 0;
+      end
+    join
+    $display("[tb] %0d ONE_STEP_ENABLE writes during %0d rounds of four domains", writes, rounds);
+    check(writes >= rounds * 5, $sformatf("only %0d ONE_STEP_ENABLE writes", writes));
+    a.write_reg(16'h0064, 32'(one_step_a));
+    sb.one_step_write(0, one_step_a, $realtime);
+    #30us;
+    case_end(rounds * 36);
+    sb.check_every_follow_up = 0;
+    sb.one_step_change_time[0].delete();
+    sb.one_step_change_mask[0].delete();
   endtask
 
   // Settings a two-step test leaves behind go back to those of a bring-up
@@ -1496,19 +1774,25 @@ module tb_wc_chain;
       "onestep_reset_rx": onestep_reset_rx();
       "onestep_recovery": onestep_recovery();
       "onestep_core_reset": onestep_core_reset();
+      "onestep_receipt_timeout": onestep_receipt_timeout();
+      "onestep_fallback_load": onestep_fallback_load();
+      "onestep_enable_writes": onestep_enable_writes();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask
 
   // The suite, or one case with the recovery it needs. Cases that cut ports run after those
-  // that need every port, and the core reset comes last.
+  // that need every port, and the core reset comes last. The enable-write case goes just before
+  // the core reset, because a design that reads the bit live can leave A's relay stuck.
   task automatic test_onestep_cases(string only);
     string names[$] = '{"onestep_rollover", "onestep_relay", "onestep_sequence_ids", "onestep_latency",
                         "onestep_behind_frame", "onestep_domains", "onestep_late_load",
-                        "onestep_gm_change", "onestep_latency_writes", "onestep_bad_fcs",
-                        "onestep_link_down", "onestep_reset_tx", "onestep_reset_rx",
-                        "onestep_recovery", "onestep_core_reset"};
-    int budgets[$] = '{1500, 800, 600, 400, 600, 600, 800, 800, 800, 500, 500, 500, 600, 2500, 3000};
+                        "onestep_gm_change", "onestep_latency_writes", "onestep_receipt_timeout",
+                        "onestep_fallback_load", "onestep_bad_fcs", "onestep_link_down",
+                        "onestep_reset_tx", "onestep_reset_rx", "onestep_recovery",
+                        "onestep_enable_writes", "onestep_core_reset"};
+    int budgets[$] = '{1500, 800, 600, 400, 600, 600, 800, 800, 800, 1200, 1200, 500, 500, 500, 600, 2500,
+                       1200, 3000};
     // Second boundaries of A and then B soon after calibration, for the rollover case
     if (only == "" || only == "onestep_rollover") begin
       lead_a = 650_000;
@@ -1528,6 +1812,10 @@ module tb_wc_chain;
     end
     closing("onestep_closing");
   endtask
+
+`ifdef WC_GATE_CHAIN
+  `include "wc_gate_chain.svh"
+`endif
 
   initial begin
     void'($value$plusargs("test=%s", test));
@@ -1582,6 +1870,9 @@ module tb_wc_chain;
       "onestep_suite": test_onestep_cases("");
       "chain_suite": test_chain_cases();
       "onestep": test_onestep_cases("onestep_relay");
+`ifdef WC_GATE_CHAIN
+      "gate_chain": test_gate_chain();
+`endif
       default:
         if (one_step) test_onestep_cases(test);
         else $fatal(1, "unknown test %s", test);

@@ -376,7 +376,7 @@ module tb_bmca
       add_cnt(p, MSG_ANNOUNCE, CNT_DISCARD, RSN_NOT_CAPABLE);
       return 0;
     end
-    add_cnt(p, MSG_ANNOUNCE, CNT_RX, RSN_NONE);
+    // Accepted: dispatch counted it, the unit adds no event
     if (regs.external_port_config[d]) begin
       if (ext_slave(d) == p) begin
         m_vec[d][p]  = a;
@@ -640,7 +640,6 @@ module tb_bmca
     end else if (!tlv_ok) begin
       add_cnt(p, MSG_SIGNALING, CNT_DISCARD, RSN_TYPE);
     end else begin
-      add_cnt(p, MSG_SIGNALING, CNT_RX, RSN_NONE);
       if (signal_ok(d, p)) begin
         int prior;
         prior = ext_slave(d);

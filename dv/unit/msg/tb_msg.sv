@@ -419,7 +419,7 @@ module tb_msg;
     logic [15:0] ref_window[$];
     logic [COUNT_W-1:0] ts;
     bit dropped;
-    bit fallback;
+    bit two_step;
   } exp_rpt_t;
 
   exp_rpt_t exp_rpt[int];  // key: port, kind, domain, sequenceId
@@ -522,12 +522,25 @@ module tb_msg;
   int cpl_min[NP], cpl_max[NP];
   int rpt_min[NP], rpt_max[NP];
   int beat_budget[NP];  // beats the MAC still takes, -1 for no limit
+  // tready pattern: READY_RANDOM draws ready_pct each cycle, READY_BURST holds
+  // runs of ready and stall, READY_EVERY is high one cycle in ready_period
+  typedef enum {
+    READY_RANDOM,
+    READY_BURST,
+    READY_EVERY
+  } ready_mode_e;
+  ready_mode_e ready_mode[NP];
+  int ready_period[NP];
+  int ready_run[NP];
+  bit ready_on[NP];
   bit shuffle_reports = 0;
   int rpt_ready_pct = 80;
   int cnt_ready_pct = 80;
 
   bytes_t cur_frame[NP];
   logic [7:0] cur_tag[NP];
+  int cur_beats[NP];
+  bit cur_stall_mid[NP], cur_stall_last[NP];
   bit in_frame[NP];
   cpl_item_t cpl_q[NP][$];
   stamp_item_t stamp_q[NP][$];
@@ -544,7 +557,15 @@ module tb_msg;
       rpt_min[p] = 5;
       rpt_max[p] = 40;
       beat_budget[p] = -1;
+      ready_mode[p] = READY_RANDOM;
+      ready_period[p] = 2;
+      ready_run[p] = 0;
+      ready_on[p] = 0;
       in_frame[p] = 0;
+      cur_beats[p] = 0;
+      cur_stall_mid[p] = 0;
+      cur_stall_last[p] = 0;
+      axis_held[p] = 0;
       last_rpt_due[p] = 0;
       last_cpl_due[p] = 0;
       cnt_tx[p] = 0;
@@ -573,6 +594,16 @@ module tb_msg;
   always @(negedge clk) begin
     for (int p = 0; p < NP; p++) begin
       m_axis_tready[p] = (beat_budget[p] != 0) && ($urandom_range(99) < ready_pct[p]);
+      if (ready_mode[p] == READY_BURST) begin
+        if (ready_run[p] == 0) begin
+          ready_on[p]  = !ready_on[p];
+          ready_run[p] = ready_on[p] ? $urandom_range(6, 1) : $urandom_range(25, 1);
+        end
+        ready_run[p]--;
+        m_axis_tready[p] = (beat_budget[p] != 0) && ready_on[p];
+      end else if (ready_mode[p] == READY_EVERY) begin
+        m_axis_tready[p] = (beat_budget[p] != 0) && (cyc % ready_period[p] == 0);
+      end
       cpl_valid[p] = 0;
       if (cpl_q[p].size() > 0 && cpl_q[p][0].due <= cyc) begin
         cpl_valid[p] = 1;
@@ -782,13 +813,132 @@ module tb_msg;
         e.ref_window = (kind == TXK_PDELAY_RESP) ? '{} : ref_window;
         e.ts = drop ? '0 : s.st.ts_count;
         e.dropped = drop;
-        e.fallback = !drop && kind == TXK_SYNC &&
-            (s.st.fallback || (s.st.two_step && regs.one_step_enable[p]));
+        // the report carries the frame's own twoStepFlag, whatever ONE_STEP_ENABLE holds
+        e.two_step = !drop && s.st.two_step;
         exp_rpt[rpt_key(p, kind, dom, seq)] = e;
         if (kind == TXK_SYNC && drop) dropped_sync[p][dom]++;
       end
       stale_frame[p] = 0;
     end
+  endtask
+
+  // AXI4-Stream rules at every port: a beat once offered stays offered and
+  // unchanged until the MAC takes it, and no offered field is unknown
+  bit axis_held[NP];
+  logic [63:0] held_data[NP];
+  logic [7:0] held_keep[NP];
+  logic held_last[NP];
+  logic [7:0] held_user[NP];
+  int axis_stalls = 0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NP; p++) begin
+      if (!rst_n) begin
+        axis_held[p] = 0;
+      end else begin
+        if (axis_held[p] && (m_axis_tvalid[p] !== 1'b1 || m_axis_tdata[p] !== held_data[p] ||
+                             m_axis_tkeep[p] !== held_keep[p] || m_axis_tlast[p] !== held_last[p] ||
+                             m_axis_tuser[p] !== held_user[p])) begin
+          fail($sformatf("port %0d: beat withdrawn or changed before it was taken", p));
+        end
+        if (m_axis_tvalid[p] === 1'bx) fail($sformatf("port %0d: tvalid unknown", p));
+        if (m_axis_tvalid[p] === 1'b1 &&
+            $isunknown({m_axis_tdata[p], m_axis_tkeep[p], m_axis_tlast[p], m_axis_tuser[p]})) begin
+          fail($sformatf("port %0d: unknown field in an offered beat", p));
+        end
+        axis_held[p] = m_axis_tvalid[p] && !m_axis_tready[p];
+        held_data[p] = m_axis_tdata[p];
+        held_keep[p] = m_axis_tkeep[p];
+        held_last[p] = m_axis_tlast[p];
+        held_user[p] = m_axis_tuser[p];
+        if (axis_held[p]) begin
+          axis_stalls++;
+          if (m_axis_tlast[p]) cur_stall_last[p] = 1;
+          else cur_stall_mid[p] = 1;
+        end
+      end
+    end
+  end
+
+  // Frame shapes of the transmit specification: beats and the last tkeep of
+  // each kind, and of an Announce by its path entries
+  typedef enum {
+    SHAPE_SYNC,
+    SHAPE_ONE_STEP,
+    SHAPE_FOLLOW_UP,
+    SHAPE_PDELAY_REQ,
+    SHAPE_PDELAY_RESP,
+    SHAPE_PDELAY_RESP_FUP,
+    SHAPE_SIGNALING,
+    SHAPE_ANNOUNCE_NO_PATH,
+    SHAPE_ANNOUNCE_ONE,
+    SHAPE_ANNOUNCE_MAX,
+    SHAPE_ANNOUNCE_OTHER,
+    NUM_SHAPES
+  } shape_e;
+
+  localparam int PATH_MAX_ENTRIES = 128;
+
+  // frames per shape, on GMII (0) and XGMII (1) ports, and those stalled
+  int shape_frames[2][NUM_SHAPES];
+  int shape_stall_mid[2][NUM_SHAPES];
+  int shape_stall_last[2][NUM_SHAPES];
+
+  initial begin
+    for (int x = 0; x < 2; x++) begin
+      for (int k = 0; k < NUM_SHAPES; k++) begin
+        shape_frames[x][k] = 0;
+        shape_stall_mid[x][k] = 0;
+        shape_stall_last[x][k] = 0;
+      end
+    end
+  end
+
+  task automatic check_shape(input int p, input logic [7:0] tag, input bytes_t data, input int beats,
+                             input logic [7:0] keep);
+    shape_e shape;
+    int entries, want_beats;
+    logic [7:0] want_keep;
+    wc_tx_kind_e kind;
+    kind = wc_tx_kind_e'(tag[7:5]);
+    entries = pt_len[tag[4:3]];
+    case (kind)
+      TXK_SYNC: begin
+        shape = (data.size() > 20 && !data[20][1]) ? SHAPE_ONE_STEP : SHAPE_SYNC;
+        want_beats = (shape == SHAPE_ONE_STEP) ? 12 : 8;
+        want_keep = (shape == SHAPE_ONE_STEP) ? 8'h03 : 8'h0F;
+      end
+      TXK_FOLLOW_UP: begin
+        shape = SHAPE_FOLLOW_UP;
+        want_beats = 12;
+        want_keep = 8'h03;
+      end
+      TXK_PDELAY_REQ, TXK_PDELAY_RESP, TXK_PDELAY_RESP_FUP: begin
+        shape = (kind == TXK_PDELAY_REQ) ? SHAPE_PDELAY_REQ :
+            (kind == TXK_PDELAY_RESP) ? SHAPE_PDELAY_RESP : SHAPE_PDELAY_RESP_FUP;
+        want_beats = 9;
+        want_keep = 8'h0F;
+      end
+      TXK_SIGNALING: begin
+        shape = SHAPE_SIGNALING;
+        want_beats = 10;
+        want_keep = 8'h03;
+      end
+      TXK_ANNOUNCE: begin
+        shape = (entries == 0) ? SHAPE_ANNOUNCE_NO_PATH : (entries == 1) ? SHAPE_ANNOUNCE_ONE :
+            (entries == PATH_MAX_ENTRIES) ? SHAPE_ANNOUNCE_MAX : SHAPE_ANNOUNCE_OTHER;
+        want_beats = (entries == 0) ? 10 : 11 + entries;
+        want_keep = (entries == 0) ? 8'h3F : 8'h03;
+      end
+      default: return;
+    endcase
+    if (beats != want_beats || keep != want_keep) begin
+      fail($sformatf("port %0d: %s frame of %0d beats with last tkeep %02h, expected %0d and %02h",
+                     p, shape.name(), beats, keep, want_beats, want_keep));
+    end
+    shape_frames[p >= 8][shape]++;
+    if (cur_stall_mid[p]) shape_stall_mid[p >= 8][shape]++;
+    if (cur_stall_last[p]) shape_stall_last[p >= 8][shape]++;
   endtask
 
   // Sample side at the rising edge
@@ -823,7 +973,12 @@ module tb_msg;
           if (m_axis_tkeep[p][b]) cur_frame[p].push_back(m_axis_tdata[p][8*b+:8]);
         end
         if (!m_axis_tlast[p] && m_axis_tkeep[p] != 8'hFF) fail("tkeep not all ones before tlast");
+        cur_beats[p]++;
         if (m_axis_tlast[p]) begin
+          check_shape(p, cur_tag[p], cur_frame[p], cur_beats[p], m_axis_tkeep[p]);
+          cur_beats[p] = 0;
+          cur_stall_mid[p] = 0;
+          cur_stall_last[p] = 0;
           in_frame[p] = 0;
           frames_seen[p]++;
           frames_kind[p][cur_tag[p][7:5]]++;
@@ -873,11 +1028,11 @@ module tb_msg;
              ));
       end else begin
         if (exp_rpt[key].dropped != rpt.dropped) fail("report dropped flag differs");
-        if (exp_rpt[key].fallback != rpt.fallback) begin
-          fail($sformatf("report of port %0d kind %0d seq %0d: fallback %0d, expected %0d", rpt.port,
-                         rpt.kind, rpt.sequence_id, rpt.fallback, exp_rpt[key].fallback));
+        if (exp_rpt[key].two_step != rpt.two_step) begin
+          fail($sformatf("report of port %0d kind %0d seq %0d: two_step %0d, expected %0d", rpt.port,
+                         rpt.kind, rpt.sequence_id, rpt.two_step, exp_rpt[key].two_step));
         end
-        if (rpt.fallback) fallback_routed[rpt.port]++;
+        if (rpt.kind == TXK_SYNC && rpt.two_step) two_step_routed[rpt.port]++;
         if (!rpt.dropped && exp_rpt[key].ts != rpt.tx_ts.count) fail("report timestamp differs");
         if (exp_rpt[key].ref_id != rpt.ref_id && exp_rpt[key].ref_alt != rpt.ref_id &&
             !(rpt.ref_id inside {exp_rpt[key].ref_window})) begin
@@ -1256,6 +1411,7 @@ module tb_msg;
   // Random traffic on every port: relay rounds per domain and Pdelay exchanges
   task automatic test_frames();
     int rounds;
+    int rounds_done;
     rounds = 6;
     for (int p = 0; p < NP; p++) begin
       ready_pct[p] = 40 + $urandom_range(60);
@@ -1266,12 +1422,16 @@ module tb_msg;
       rpt_max[p]   = 120;
     end
     load_gm_fields();
+    rounds_done = 0;
     fork
-      for (int d = 0; d < ND; d++) begin
-        fork
-          automatic int dom = d;
-          begin
-            for (int r = 0; r < rounds; r++) begin
+      // The relay threads are waited for inside their own branch, since a
+      // wait fork here would not see the threads a branch spawned
+      begin
+        for (int d = 0; d < ND; d++) begin
+          fork
+            automatic int dom = d;
+            begin
+              for (int r = 0; r < rounds; r++) begin
               logic [NP-1:0] mask;
               int seen[NP];
               mask = NP'($urandom) | NP'(1 << $urandom_range(NP - 1));
@@ -1285,6 +1445,8 @@ module tb_msg;
                     @(posedge clk);
                     n++;
                   end
+                  if (reported_count[p][dom] + dropped_sync[p][dom] == seen[p])
+                    fail($sformatf("Sync of port %0d domain %0d neither reported nor dropped", p, dom));
                 end
               end
               wait_cycles(5);
@@ -1295,9 +1457,12 @@ module tb_msg;
                 end
               end
               wait_cycles($urandom_range(400, 50));
+              rounds_done++;
+              end
             end
-          end
-        join_none
+          join_none
+        end
+        wait fork;
       end
       begin
         for (int i = 0; i < 40; i++) begin
@@ -1310,7 +1475,7 @@ module tb_msg;
         end
       end
     join
-    wait fork;
+    expect_count("relay rounds done", rounds_done, ND * rounds);
     drain(40000);
     check_tx_counts();
     expect_count("reports without a record",
@@ -2044,12 +2209,121 @@ module tb_msg;
     check_tx_counts();
   endtask
 
+  // Shapes seen on both kinds of port, stalled inside the frame and on tlast
+  function automatic bit shapes_stalled(input bit one_step);
+    for (int x = 0; x < 2; x++) begin
+      for (int k = 0; k < NUM_SHAPES; k++) begin
+        if (shape_e'(k) == SHAPE_ANNOUNCE_OTHER || (shape_e'(k) == SHAPE_ONE_STEP) != one_step)
+          continue;
+        if (shape_stall_mid[x][k] == 0 || shape_stall_last[x][k] == 0) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Every frame kind and length on every port, the MAC's tready random,
+  // bursty or high one cycle in a few, and the path reads stalled as well.
+  // Rounds go on until every shape has been stalled both ways, up to a limit.
+  localparam int STREAM_ROUNDS = 12;
+
+  task automatic test_stream();
+    int entries[3];
+    int requests;
+    entries = '{0, 1, PATH_MAX_ENTRIES};
+    requests = 0;
+    for (int p = 0; p < NP; p++) begin
+      drop_pct[p] = 0;
+      cpl_min[p]  = 1;
+      cpl_max[p]  = 60;
+      rpt_min[p]  = 1;
+      rpt_max[p]  = 60;
+    end
+    pt_ready_pct = 60;
+    load_gm_fields();
+    for (int round = 0; round < STREAM_ROUNDS && (round < 3 || !shapes_stalled(0)); round++) begin
+      int dom;
+      dom = round % ND;
+      for (int p = 0; p < NP; p++) begin
+        ready_mode[p] = ready_mode_e'((p + round) % 3);
+        ready_pct[p] = 10 + $urandom_range(80);
+        ready_period[p] = 2 + $urandom_range(2);
+      end
+
+      // Sync and its Follow_Up on every port
+      begin
+        int seen[NP];
+        for (int p = 0; p < NP; p++) seen[p] = reported_count[p][dom];
+        send_sync(NP'(10'h3FF), dom, 16'(16'h5000 + round));
+        for (int p = 0; p < NP; p++) wait_reported(p, dom, seen[p] + 1);
+        for (int p = 0; p < NP; p++) send_fup(p, dom, random_fup(reported_seq[p][dom]));
+      end
+
+      // the three Pdelay messages on every port
+      for (int p = 0; p < NP; p++) begin
+        send_pdelay(TXK_PDELAY_REQ, p, 16'($urandom), random_pdelay(16'($urandom)));
+        send_pdelay(TXK_PDELAY_RESP, p, 16'($urandom), random_pdelay(16'($urandom)));
+        send_pdelay(TXK_PDELAY_RESP_FUP, p, 16'($urandom), random_pdelay(16'($urandom)));
+      end
+
+      // Announce with no path, one entry and the most entries, and Signaling
+      set_path(dom, entries[round%3] > 0, entries[round%3]);
+      for (int p = 0; p < NP; p++) begin
+        bmca_request(TXK_ANNOUNCE, p, dom, 16'($urandom), random_announce(), 1);
+        bmca_request(TXK_SIGNALING, p, dom, 16'($urandom), random_announce(), 1);
+        requests += 2;
+      end
+      drain(80000);
+    end
+
+    // one-step Syncs on every port
+    one_step_setup();
+    for (int round = 0; round < STREAM_ROUNDS && (round < 2 || !shapes_stalled(1)); round++) begin
+      for (int p = 0; p < NP; p++) begin
+        ready_mode[p] = ready_mode_e'((p + round) % 3);
+        ready_pct[p]  = 10 + $urandom_range(80);
+      end
+      load_one_step_words(round % ND, 16'(16'h5100 + round));
+      one_step_request(one_step_req(NP'(10'h3FF), round % ND, 16'(16'h5100 + round), 300));
+      drain(40000);
+    end
+    check_slots_released();
+
+    for (int p = 0; p < NP; p++) begin
+      if (bmca_frames[p].size() != 0)
+        fail($sformatf("port %0d: %0d requested frames not sent", p, bmca_frames[p].size()));
+      for (int d = 0; d < ND; d++) begin
+        if (fup_bodies[p][d].size() != 0)
+          fail($sformatf("Follow_Up of port %0d domain %0d not sent", p, d));
+      end
+    end
+    expect_count("Announce and Signaling frames sent", bmca_sent, requests);
+    expect_count("refused Follow_Ups", irq_refused, 0);
+
+    // every shape seen on both kinds of port, stalled inside the frame and on tlast
+    for (int x = 0; x < 2; x++) begin
+      for (int k = 0; k < NUM_SHAPES; k++) begin
+        shape_e shape;
+        shape = shape_e'(k);
+        if (shape == SHAPE_ANNOUNCE_OTHER) continue;
+        $display("stream: %s %s: %0d frames, %0d stalled inside, %0d stalled on tlast",
+                 x ? "XGMII" : "GMII", shape.name(), shape_frames[x][k], shape_stall_mid[x][k],
+                 shape_stall_last[x][k]);
+        if (shape_frames[x][k] == 0 || shape_stall_mid[x][k] == 0 || shape_stall_last[x][k] == 0)
+          fail($sformatf("%s %s: not seen with stalls inside and on tlast", x ? "XGMII" : "GMII",
+                         shape.name()));
+      end
+    end
+    $display("stream: %0d beats held under back-pressure", axis_stalls);
+    check_tx_counts();
+    one_step_tshark();
+  endtask
+
   // ------------------------------------------------------------------
   // One-step slots: a model of each transmit shim's slot and handshake
   // ------------------------------------------------------------------
   int one_step_frames[NP][ND];
   int two_step_frames[NP][ND];
-  int fallback_routed[NP];
+  int two_step_routed[NP];
   // domain words 0 and 2 as wc_sync writes them for one-step Syncs
   logic [CTX_DATA_W-1:0] domain_word0[ND];
   logic [CTX_DATA_W-1:0] domain_word2[ND];
@@ -2060,6 +2334,7 @@ module tb_msg;
   string os_dump_path;
 
   bit shim_tx_down[NP];  // transmit half in reset: a load in flight is flushed
+  bit shim_mark_bad[NP];  // the next one-step Sync is marked bad, as for a length it cannot use
   int shim_answer_min[NP], shim_answer_max[NP];
   bit shim_inflight[NP];
   int shim_countdown[NP];
@@ -2082,6 +2357,7 @@ module tb_msg;
   initial begin
     for (int p = 0; p < NP; p++) begin
       shim_tx_down[p] = 0;
+      shim_mark_bad[p] = 0;
       shim_answer_min[p] = 6;
       shim_answer_max[p] = 14;
       shim_inflight[p] = 0;
@@ -2100,7 +2376,7 @@ module tb_msg;
       load_rise[p] = -1;
       slot_ready_cycle[p] = -1;
       slot_clear_pulses[p] = 0;
-      fallback_routed[p] = 0;
+      two_step_routed[p] = 0;
       for (int d = 0; d < ND; d++) begin
         one_step_frames[p][d] = 0;
         two_step_frames[p][d] = 0;
@@ -2181,7 +2457,11 @@ module tb_msg;
   task automatic shim_take(input int p, input bytes_t data, inout wc_tx_stamp_t st);
     logic [15:0] seq;
     seq = {data[44], data[45]};
-    if (shim_loaded[p] && shim_slot[p].domain_number == data[18]) begin
+    if (shim_loaded[p] && shim_slot[p].domain_number == data[18] && shim_mark_bad[p]) begin
+      // marked bad: no flag is reported
+      shim_mark_bad[p] = 0;
+      shim_takes[p]++;
+    end else if (shim_loaded[p] && shim_slot[p].domain_number == data[18]) begin
       st.one_step_done = 1;
       shim_takes[p]++;
       if (shim_slot[p].sequence_id != seq) begin
@@ -2399,7 +2679,7 @@ module tb_msg;
   endtask
 
   // Loads to several ports at once with different sequenceIds, frames decoded
-  // by tshark, reports routed without fallback, and the Follow_Up guard
+  // by tshark, reports routed as one-step, and the Follow_Up guard
   task automatic test_onestep();
     int one[NP], two[NP];
     one_step_setup();
@@ -2408,7 +2688,7 @@ module tb_msg;
       for (int i = 0; i < p; i++) send_sync(NP'(1 << p), 1, 16'(i));
     end
     drain();
-    for (int p = 0; p < NP; p++) fallback_routed[p] = 0;
+    for (int p = 0; p < NP; p++) two_step_routed[p] = 0;
     for (int round = 0; round < 12; round++) begin
       int dom;
       logic [NP-1:0] mask;
@@ -2439,15 +2719,15 @@ module tb_msg;
         expect_count("Follow_Up of a one-step Sync refused", irq_refused - refused, 1);
       end
     end
-    for (int p = 0; p < NP; p++) expect_count($sformatf("fallbacks of port %0d", p),
-                                              fallback_routed[p], 0);
+    for (int p = 0; p < NP; p++) expect_count($sformatf("two-step reports of port %0d", p),
+                                              two_step_routed[p], 0);
     check_slots_released();
     check_tx_counts();
     one_step_tshark();
   endtask
 
   // Each cause of a Sync sent two-step at once; its report comes back with
-  // fallback set, and the Follow_Up guard takes its Follow_Up
+  // two_step set, and the Follow_Up guard takes its Follow_Up
   task automatic test_onestep_refuse();
     int one[NP], two[NP];
     wc_tx_req_t r;
@@ -2465,8 +2745,8 @@ module tb_msg;
     one_step_request(r);
     drain();
     expect_modes("refusals", dom, NP'(10'h3D3), NP'(10'h024), one, two);
-    expect_count("fallback reports, port 2 (one-step off)", fallback_routed[2], 0);
-    expect_count("fallback reports, port 5 (not master)", fallback_routed[5], 1);
+    expect_count("two-step reports, port 2 (one-step off)", two_step_routed[2], 1);
+    expect_count("two-step reports, port 5 (not master)", two_step_routed[5], 1);
     set_port_up(3, 1);
     regs.one_step_enable[2] = 1;
     port_role[dom][5] = ROLE_MASTER;
@@ -2651,7 +2931,7 @@ module tb_msg;
     check_tx_counts();
   endtask
 
-  // A shim fallback: its report is routed with fallback set, the guard records
+  // A shim fallback: its report is routed with two_step set, the guard records
   // it, and its Follow_Up goes out
   task automatic test_onestep_fallback();
     int one[NP], two[NP];
@@ -2674,13 +2954,200 @@ module tb_msg;
     join
     drain();
     expect_count("shim fallbacks on port 1", shim_fallbacks[1], 1);
-    expect_count("fallback reports on port 1", fallback_routed[1], 1);
-    expect_count("fallback reports on port 2", fallback_routed[2], 0);
+    expect_count("two-step reports on port 1", two_step_routed[1], 1);
+    expect_count("two-step reports on port 2", two_step_routed[2], 0);
     refused = irq_refused;
     send_fup(1, 0, random_fup(reported_seq[1][0]), 1);
     send_fup(2, 0, random_fup(reported_seq[2][0]), 0);
     drain();
     expect_count("Follow_Ups refused", irq_refused - refused, 1);
+    check_tx_counts();
+  endtask
+
+  // Wait until port p has sent one more Sync of domain d, one-step or two-step
+  task automatic wait_sync_sent(input int p, input int d, input int count, input int limit = 20000);
+    int n;
+    n = 0;
+    while (one_step_frames[p][d] + two_step_frames[p][d] == count && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (one_step_frames[p][d] + two_step_frames[p][d] == count)
+      fail($sformatf("port %0d: no Sync of domain %0d sent", p, d));
+  endtask
+
+  // A port's one-step record lasts from its load to its own Sync's report or
+  // completion, whichever comes first, and nothing of another port ends it.
+  // First the completion is held back past the port's next one-step Sync,
+  // then the report and completion both while another port's report returns.
+  localparam int HELD_CYCLES = 3000;
+
+  task automatic test_onestep_held();
+    int one[NP], two[NP];
+    int held, other;
+    int reported, held_reported, sent;
+    longint first_cpl_due;
+    one_step_setup();
+    held  = 2;
+    other = 5;
+
+    // report back soon, completion held: the next one-step Sync is loaded
+    cpl_min[held] = HELD_CYCLES;
+    cpl_max[held] = HELD_CYCLES;
+    rpt_min[held] = 5;
+    rpt_max[held] = 20;
+    load_one_step_words(0, 16'h0800);
+    snapshot(0, one, two);
+    reported = reported_count[held][0];
+    one_step_request(one_step_req(NP'(1 << held), 0, 16'h0800, 300));
+    wait_reported(held, 0, reported + 1);
+    expect_modes("first Sync", 0, NP'(1 << held), '0, one, two);
+    if (cpl_q[held].size() == 0) fail("completion of the first Sync not held back");
+    else first_cpl_due = cpl_q[held][0].due;
+    load_one_step_words(1, 16'h0801);
+    snapshot(1, one, two);
+    sent = one[held] + two[held];
+    one_step_request(one_step_req(NP'(1 << held), 1, 16'h0801, 300));
+    wait_sync_sent(held, 1, sent);
+    if (cyc >= first_cpl_due) fail("next Sync sent only after the first completion");
+    expect_modes("next Sync with the completion held", 1, NP'(1 << held), '0, one, two);
+    drain();
+
+    // report and completion held while another port's report returns: the
+    // port's next Sync goes two-step at once
+    rpt_min[held] = HELD_CYCLES;
+    rpt_max[held] = HELD_CYCLES;
+    load_one_step_words(2, 16'h0802);
+    snapshot(2, one, two);
+    reported = reported_count[other][2];
+    held_reported = reported_count[held][2];
+    one_step_request(one_step_req(NP'((1 << held) | (1 << other)), 2, 16'h0802, 300));
+    wait_reported(other, 2, reported + 1);
+    expect_modes("Sync of two ports", 2, NP'((1 << held) | (1 << other)), '0, one, two);
+    if (reported_count[held][2] != held_reported || cpl_q[held].size() == 0)
+      fail("report or completion of the held port not held back");
+    load_one_step_words(3, 16'h0803);
+    snapshot(3, one, two);
+    sent = one[held] + two[held];
+    one_step_request(one_step_req(NP'(1 << held), 3, 16'h0803, 300));
+    wait_sync_sent(held, 3, sent);
+    if (reported_count[held][2] != held_reported) fail("held report returned before the next Sync was sent");
+    expect_modes("next Sync with report and completion held", 3, '0, NP'(1 << held), one, two);
+
+    cpl_min[held] = 5;
+    cpl_max[held] = 40;
+    rpt_min[held] = 5;
+    rpt_max[held] = 40;
+    drain();
+    check_slots_released();
+    check_tx_counts();
+    one_step_tshark();
+  endtask
+
+  // ONE_STEP_ENABLE written while Syncs of its ports are in flight, in both
+  // directions. Port 1 is loaded and its bit cleared once the frame has left,
+  // port 2 is loaded and its bit cleared as the request is taken, and port 3 is
+  // sent two-step at once and its bit set before the report. Ports 4 and 5 keep
+  // their bits. Each report must carry the mode its frame left in, and the
+  // guard must take the Follow_Ups of ports 3 and 5 only, with the bits toggled
+  // again before the Follow_Ups are requested.
+  task automatic test_onestep_mode();
+    int one[NP], two[NP];
+    int reported[NP];
+    int refused;
+    int dom;
+    int reached;
+    one_step_setup();
+    dom = 1;
+    for (int round = 0; round < 4; round++) begin
+      load_one_step_words(dom, 16'(16'h0900 + round));
+      for (int p = 0; p < NP; p++) begin
+        rpt_min[p] = 300;
+        rpt_max[p] = 400;
+        two_step_routed[p] = 0;
+        reported[p] = reported_count[p][dom];
+      end
+      regs.one_step_enable = '1;
+      regs.one_step_enable[3] = 0;
+      regs.one_step_enable[5] = 0;
+      snapshot(dom, one, two);
+      reached = 0;
+      fork
+        one_step_request(one_step_req(NP'(10'h03E), dom, 16'(16'h0900 + round), 300));
+        begin
+          int n;
+          n = 0;
+          while (one_step_frames[1][dom] == one[1] && n < 5000) begin
+            @(posedge clk);
+            n++;
+          end
+          @(negedge clk);
+          if (one_step_frames[1][dom] != one[1] && reported_count[1][dom] == reported[1]) reached++;
+          regs.one_step_enable[1] = 0;
+        end
+      join
+      @(negedge clk);
+      if (reported_count[2][dom] == reported[2] && reported_count[3][dom] == reported[3]) reached++;
+      regs.one_step_enable[2] = 0;
+      regs.one_step_enable[3] = 1;
+
+      // reports come at least 300 cycles after their frames
+      for (int p = 1; p <= 5; p++) wait_reported(p, dom, reported[p] + 1);
+      drain();
+      expect_count("mode changes made between request and report", reached, 2);
+      expect_modes("mode changes", dom, NP'(10'h016), NP'(10'h028), one, two);
+      expect_count("two-step reports, port 1 (cleared after its frame)", two_step_routed[1], 0);
+      expect_count("two-step reports, port 2 (cleared after its load)", two_step_routed[2], 0);
+      expect_count("two-step reports, port 3 (set before its report)", two_step_routed[3], 1);
+      expect_count("two-step reports, port 4", two_step_routed[4], 0);
+      expect_count("two-step reports, port 5", two_step_routed[5], 1);
+
+      // the guard follows the frames, not the register
+      regs.one_step_enable = ~regs.one_step_enable;
+      refused = irq_refused;
+      for (int p = 1; p <= 5; p++) begin
+        send_fup(p, dom, random_fup(reported_seq[p][dom]), p == 3 || p == 5);
+      end
+      drain();
+      expect_count("Follow_Ups of one-step Syncs refused", irq_refused - refused, 3);
+    end
+    check_slots_released();
+    check_tx_counts();
+    one_step_tshark();
+  endtask
+
+  // A one-step Sync that the shim marks bad is reported with no flag set. It is
+  // counted as a discarded Sync of its port with reason RSN_ONESTEP_MISMATCH,
+  // raises no interrupt, and its Follow_Up is refused like that of any Sync
+  // that did not leave two-step.
+  task automatic test_onestep_bad();
+    int one[NP], two[NP];
+    int refused;
+    int norecord;
+    one_step_setup();
+    for (int round = 0; round < 3; round++) begin
+      load_one_step_words(2, 16'(16'h0A00 + round));
+      snapshot(2, one, two);
+      shim_mark_bad[4] = 1;
+      norecord = irq_norecord;
+      one_step_request(one_step_req(NP'(10'h030), 2, 16'(16'h0A00 + round), 300));
+      drain();
+      if (shim_mark_bad[4]) fail("the Sync of port 4 did not reach the shim");
+      expect_modes("marked bad", 2, NP'(10'h030), '0, one, two);
+      expect_count("one-step mismatch counts", cnt_discard[RSN_ONESTEP_MISMATCH][MSG_SYNC],
+                   round + 1);
+      expect_count("NO_RECORD interrupts", irq_norecord - norecord, 0);
+      refused = irq_refused;
+      send_fup(4, 2, random_fup(reported_seq[4][2]), 0);
+      send_fup(5, 2, random_fup(reported_seq[5][2]), 0);
+      drain();
+      expect_count("Follow_Ups refused", irq_refused - refused, 2);
+    end
+    for (int r = 0; r < 32; r++) begin
+      if (r != RSN_ONESTEP_MISMATCH && r != RSN_NO_RECORD)
+        expect_count($sformatf("discards with reason %0d", r), cnt_discard[r][MSG_SYNC], 0);
+    end
+    check_slots_released();
     check_tx_counts();
   endtask
 
@@ -2802,6 +3269,133 @@ module tb_msg;
     check_tx_counts();
   endtask
 
+  // slot_clear when a port leaves the master role with its one-step Sync pending, which then
+  // goes two-step, and at link down after the frame was sent but before its report and
+  // completion came back
+  task automatic test_onestep_role();
+    int one[NP], two[NP];
+    int clears;
+    int two_steps;
+    one_step_setup();
+    regs.one_step_enable = NP'(10'h004);
+
+    // role change behind a stalled MAC
+    two_steps = two_step_routed[2];
+    stall_port(2);
+    load_one_step_words(1, 16'h0700);
+    snapshot(1, one, two);
+    one_step_request(one_step_req(NP'(1 << 2), 1, 16'h0700, 300));
+    wait_cycles(10);
+    clears = slot_clear_pulses[2];
+    port_role[1][2] = ROLE_SLAVE;
+    wait_cycles(5);
+    expect_count("slot_clear when the port left the master role", slot_clear_pulses[2] - clears,
+                 1);
+    ready_pct[2] = 100;
+    drain();
+    expect_modes("left the master role", 1, '0, NP'(1 << 2), one, two);
+    // the two Syncs that stalled the port also left two-step
+    expect_count("two-step reports of port 2", two_step_routed[2] - two_steps, 3);
+    port_role[1][2] = ROLE_MASTER;
+
+    // link down between tlast and the report and completion
+    rpt_min[2] = 300;
+    rpt_max[2] = 300;
+    cpl_min[2] = 300;
+    cpl_max[2] = 300;
+    load_one_step_words(1, 16'h0701);
+    snapshot(1, one, two);
+    one_step_request(one_step_req(NP'(1 << 2), 1, 16'h0701, 300));
+    begin
+      int waited = 0;
+      while (one_step_frames[2][1] == one[2] && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    expect_modes("sent one-step", 1, NP'(1 << 2), '0, one, two);
+    wait_cycles(20);
+    clears = slot_clear_pulses[2];
+    set_port_up(2, 0);
+    wait_cycles(5);
+    expect_count("slot_clear at link down after tlast", slot_clear_pulses[2] - clears, 1);
+    wait_cycles(400);
+    rpt_min[2] = 5;
+    rpt_max[2] = 40;
+    cpl_min[2] = 5;
+    cpl_max[2] = 40;
+    set_port_up(2, 1);
+    drain();
+
+    // the port sends one-step again
+    load_one_step_words(1, 16'h0702);
+    snapshot(1, one, two);
+    one_step_request(one_step_req(NP'(1 << 2), 1, 16'h0702, 300));
+    drain();
+    expect_modes("after the link came back", 1, NP'(1 << 2), '0, one, two);
+    check_slots_released();
+    check_tx_counts();
+  endtask
+
+  // Requests of a kind the channel does not carry or for a port that is down, a Follow_Up
+  // replaced while it waits for a slot, and a DESIRED_ROLE access that reaches this unit
+  task automatic test_refusals();
+    wc_tx_req_t r;
+    logic [7:0] value;
+    int p;
+    load_gm_fields();
+
+    // port down
+    set_port_up(4, 0);
+    send_fup(4, 1, random_fup(16'h0100), 0);
+    r = '0;
+    r.port_mask = MAX_PORTS'(1) << 4;
+    r.kind = TXK_PDELAY_RESP;
+    r.ref_id = 16'h0D00;
+    r.body = TX_BODY_W'(random_pdelay(16'h0D00));
+    pdelay_request(r);
+    wait_cycles(50);
+    expect_count("Follow_Up for a port that is down", cnt_discard[RSN_LINK_DOWN][MSG_FOLLOW_UP],
+                 1);
+    expect_count("Pdelay_Resp for a port that is down",
+                 cnt_discard[RSN_LINK_DOWN][MSG_PDELAY_RESP], 1);
+    set_port_up(4, 1);
+
+    // kinds the channels do not carry
+    r = '0;
+    r.port_mask = MAX_PORTS'(1) << 5;
+    r.kind = TXK_ANNOUNCE;
+    sync_request(r);
+    r.kind = TXK_SYNC;
+    pdelay_request(r);
+    wait_cycles(50);
+    expect_count("Announce on the Sync channel", cnt_discard[RSN_TYPE][MSG_ANNOUNCE], 1);
+    expect_count("Sync on the Pdelay channel", cnt_discard[RSN_TYPE][MSG_SYNC], 1);
+
+    // a Follow_Up replaced while two Pdelay frames hold the port's slots
+    p = 6;
+    send_sync(NP'(1 << p), 0, 16'h0E10);
+    drain();
+    ready_pct[p] = 0;
+    send_pdelay(TXK_PDELAY_REQ, p, 16'h0E20, '0);
+    send_pdelay(TXK_PDELAY_RESP, p, 16'h0E21, random_pdelay(16'h0E21));
+    wait_cycles(40);
+    send_fup(p, 0, random_fup(reported_seq[p][0]), 0);
+    send_fup(p, 0, random_fup(reported_seq[p][0]));
+    wait_cycles(20);
+    expect_count("Follow_Up replaced", cnt_discard[RSN_REPLACED][MSG_FOLLOW_UP], 1);
+    ready_pct[p] = 100;
+    drain();
+    expect_count("Follow_Ups sent on port 6", frames_kind[p][TXK_FOLLOW_UP], 1);
+    if (fup_bodies[p][0].size() != 0) fail("the newer Follow_Up was not sent");
+
+    // DESIRED_ROLE belongs to the BMCA unit: read as zero, write ignored
+    pdcfg_access(1, 3, 1, PDF_DESIRED_ROLE, 8'h02, value);
+    pdcfg_access(0, 3, 1, PDF_DESIRED_ROLE, 0, value);
+    expect_count("desired role read here", value, 0);
+    check_tx_counts();
+  endtask
+
   // An Announce in a slot keeps its path, so pt_busy covers it to tlast
   always @(posedge clk) begin
     for (int p = 0; p < NP; p++) begin
@@ -2829,12 +3423,18 @@ module tb_msg;
       "latency": test_latency();
       "bmca": test_bmca();
       "bmca_stall": test_bmca_stall();
+      "stream": test_stream();
       "bmca_load": test_bmca_load();
       "onestep": test_onestep();
       "onestep_refuse": test_onestep_refuse();
       "onestep_flush": test_onestep_flush();
       "onestep_clear": test_onestep_clear();
       "onestep_fallback": test_onestep_fallback();
+      "onestep_held": test_onestep_held();
+      "onestep_mode": test_onestep_mode();
+      "onestep_bad": test_onestep_bad();
+      "onestep_role": test_onestep_role();
+      "refusals": test_refusals();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     wait_cycles(20);

@@ -1476,6 +1476,131 @@ module tb_sync;
     end
   endtask
 
+  // ONE_STEP_ENABLE of master ports written while a one-step relay runs, in
+  // both directions within each round: soon after the first look (before the
+  // one-step request), while the request is offered, after it is taken with
+  // the reports held back, and late in the relay. Whatever the register holds
+  // when the reports come, a port must get a Follow_Up exactly for a Sync
+  // that left two-step, which the Follow_Up checks and final_checks enforce.
+  task automatic wait_first_look(input int from, output bit seen);
+    longint unsigned start;
+    start = cycle;
+    seen  = 1'b0;
+    while (!seen && cycle < start + 2000) begin
+      @(posedge clk);
+      for (int i = from; i < msg.tmr_set_log.size(); i++) begin
+        if (msg.tmr_set_log[i].kind == TMR_FUP_TIMEOUT && !msg.tmr_set_log[i].stop &&
+            msg.tmr_set_log[i].domain == 0)
+          seen = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic test_onestep_mode();
+    int slave;
+    int cases[string];
+    int followed[string];
+    slave = $urandom_range(NP - 1);
+    msg.fallback_percent = 15;
+    msg.drop_percent = 3;
+    wait_cycles(20);
+    for (int round = 0; round < 24; round++) begin
+      logic [15:0] sequence_id;
+      logic [MAX_PORTS-1:0] master;
+      logic [MAX_PORTS-1:0] first_enable;
+      logic [MAX_PORTS-1:0] flip;
+      int ports[$];
+      int stage;
+      int from;
+      bit seen;
+      bit offered;
+      stage = round % 4;
+      set_roles(0, slave, 9);
+      master = masters(port_role, 0, NP);
+      for (int p = 0; p < NP; p++) if (master[p]) ports.push_back(p);
+      ports.shuffle();
+
+      // at least two one-step and one two-step master ports, one of each flipped
+      first_enable = MAX_PORTS'($urandom());
+      first_enable[ports[0]] = 1'b1;
+      first_enable[ports[1]] = 1'b1;
+      first_enable[ports[2]] = 1'b0;
+      flip = MAX_PORTS'($urandom()) & master;
+      flip[ports[0]] = 1'b1;
+      flip[ports[1]] = 1'b0;
+      flip[ports[2]] = 1'b1;
+      regs.one_step_enable = first_enable;
+
+      msg.onestep_ready_delay = (stage == 1) ? 150 : 0;
+      msg.send_delay_max = (stage == 0) ? 10 : 60;
+      msg.report_delay_max = (stage == 0) ? 20 : 120;
+      for (int p = 0; p < NP; p++) msg.report_hold[p] = (stage == 2) ? 300 : 0;
+      wait_cycles(2);
+      from = msg.tmr_set_log.size();
+      sequence_id = next_sequence[0]++;
+      send_onestep(0, slave, sequence_id, round % 2 == 1, 400);
+      wait_first_look(from, seen);
+      if (!seen) begin
+        fail("first look of a one-step Sync not seen");
+        continue;
+      end
+
+      offered = 1'b0;
+      unique case (stage)
+        0: wait_cycles($urandom_range(12));
+        1: begin
+          wait_onestep_offer(3000, seen);
+          wait_cycles(1 + $urandom_range(20));
+          offered = seen && tx_valid && onestep_request(tx);
+        end
+        2: begin
+          while (!onestep_requested.exists(info_key(0, sequence_id)) && cycle < 1_000_000_000)
+            @(posedge clk);
+          wait_cycles($urandom_range(40));
+        end
+        default: begin
+          while (!onestep_requested.exists(info_key(0, sequence_id))) @(posedge clk);
+          wait_cycles(300 + $urandom_range(600));
+        end
+      endcase
+      if (stage == 0 && onestep_requested.exists(info_key(0, sequence_id))) begin
+        fail("the one-step request was taken before the early change");
+      end
+      regs.one_step_enable = first_enable ^ flip;
+      pause_round();
+
+      // What each flipped port sent, by the register at the first look and after
+      foreach (msg.sent[k]) begin
+        int port;
+        string name;
+        port = k / 1048576;
+        if ((k / 65536) % 16 != 0 || msg.sent[k].ref_id != sequence_id || !flip[port]) continue;
+        if (msg.sent[k].dropped || !msg.sent[k].reported) continue;
+        name = "";
+        if (!first_enable[port]) begin
+          if (!msg.sent[k].one_step) name = "set after the first look, sent two-step";
+        end else if (!msg.sent[k].one_step) begin
+          if (offered) name = "cleared while the request was offered, sent two-step";
+          else if (stage == 0) name = "cleared before the request, sent two-step";
+        end else if (!msg.sent[k].fallback && stage >= 2) begin
+          name = "cleared after the request was taken, sent one-step";
+        end
+        if (name != "") begin
+          cases[name]++;
+          followed[name] += msg.sent[k].followed;
+        end
+      end
+    end
+    msg.onestep_ready_delay = 0;
+    msg.send_delay_max = 60;
+    msg.report_delay_max = 120;
+    for (int p = 0; p < NP; p++) msg.report_hold[p] = 0;
+    foreach (cases[name]) begin
+      $display("mode case %s: %0d Syncs, %0d Follow_Ups", name, cases[name], followed[name]);
+    end
+    if (cases.size() != 4) fail("a mode change case was not reached");
+  endtask
+
   // One-step relays whose reference count and stamp lie in different seconds,
   // with negative and positive incoming corrections and large rate offsets
   task automatic test_onestep_rollover();
@@ -2593,6 +2718,7 @@ module tb_sync;
       "onestep_hold": test_onestep_hold();
       "onestep_rollover": test_onestep_rollover();
       "onestep_origin": test_onestep_origin();
+      "onestep_mode": test_onestep_mode();
       "fup_faults": test_fup_faults();
       "rollover": test_rollover();
       "timeout": test_timeout();

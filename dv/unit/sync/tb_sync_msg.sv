@@ -227,7 +227,9 @@ module tb_sync_msg
                 if (pending[p][tx.domain].valid) replaced++;
                 pending[p][tx.domain].valid = 1'b1;
                 pending[p][tx.domain].ref_id = tx.ref_id;
-                pending[p][tx.domain].one_step = body_view.one_step;
+                // A port whose one-step transmit is off when the request is
+                // taken is not loaded and is sent two-step at once
+                pending[p][tx.domain].one_step = body_view.one_step && regs.one_step_enable[p];
                 pending[p][tx.domain].body = body_view;
                 pending[p][tx.domain].due = cycle + 2 + $urandom_range(send_delay_max) +
                     send_hold[p];
@@ -274,7 +276,7 @@ module tb_sync_msg
             report.rpt.tx_ts.count = count;
             report.rpt.tx_ts.lane = lane;
             report.rpt.dropped = record.dropped;
-            report.rpt.fallback = record.fallback;
+            report.rpt.two_step = !record.dropped && (!record.one_step || record.fallback);
             report.due = cycle + 4 + $urandom_range(report_delay_max) + report_hold[p];
             sent[key(p, d, next_sequence[p][d])] = record;
             insert_report(report);

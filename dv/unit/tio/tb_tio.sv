@@ -1175,6 +1175,43 @@ module tb_tio #(
         end
       end
 
+      // EVT_DROPPED stops at 0xFFFF, while every drop still sends its counter event
+      "saturate": begin
+        logic [31:0] value;
+        localparam int DROPS = 65_540;
+        regs.time_bus_domain = DOMAIN_W'(ND - 1);
+        invalidate(ND - 1);
+        write_reg(R_EVT_CTRL, 32'h1);
+        for (int k = 0; k < DROPS; k++) begin
+          event_in[0] = 1'b1;
+          #(3 * CLK_PS);
+          event_in[0] = 1'b0;
+          #(3 * CLK_PS);
+        end
+        run(3000);
+        read_reg(R_EVT_DROPPED, value);
+        if (value !== 32'h0000_FFFF) begin
+          $error("EVT_DROPPED %h after %0d drops, expected 0000ffff", value, DROPS);
+          errors++;
+        end
+        read_reg(R_EVT_STATUS, value);
+        if (value !== 32'h200) begin
+          $error("EVT_STATUS %h after the drops, expected 200", value);
+          errors++;
+        end
+        if (cnt_taken != DROPS || irq_overflow == 0) begin
+          $error("%0d drops, %0d counter events, %0d overflow interrupts", DROPS, cnt_taken,
+                 irq_overflow);
+          errors++;
+        end
+        write_reg(R_EVT_DROPPED, 32'h0);
+        read_reg(R_EVT_DROPPED, value);
+        if (value !== 32'h0) begin
+          $error("EVT_DROPPED %h after a write, expected 0", value);
+          errors++;
+        end
+      end
+
       default: begin
         $error("unknown test %s", test);
         errors++;
