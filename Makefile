@@ -6,7 +6,7 @@ SDC ?= syn/wc_gptp.sdc
 
 include tools/flow.mk
 
-.PHONY: all lint test test-long test-net test-net-short test-time elab synth pnr coverage coverage-units formal mutants clean
+.PHONY: all lint test test-top test-long test-net test-net-short test-time elab synth pnr gate-chain coverage coverage-runs coverage-report formal mutants clean
 
 all: lint test elab
 
@@ -14,8 +14,26 @@ lint:
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP)
 	slang -q -f $(FILELIST) --top $(TOP)
 
+# Simulator runs that also count the test plan's cover points for make coverage
+COVER_POINT_RUNS = chain_suite onestep_suite
+
 test:
-	BUILD_DIR=$(BUILD) dv/run_tests.sh
+	BUILD_DIR=$(BUILD) COVER_POINT_RUNS="$(COVER_POINT_RUNS)" dv/run_tests.sh
+
+# CI's simulator runs: the chain and network lists, and the tests of the coverage lists that
+# Verilator does not check in full. The other tests of those lists run in CI only under
+# Verilator, in make coverage.
+# The servo runs take over 4.5 CPU minutes each under Verilator, and the bmca testbench's
+# one large task function was not seen to finish compiling there in 14 CPU minutes, so those
+# two lists run in the simulator only, and coverage counts wc_servo and wc_bmca from the
+# system list.
+SIMULATOR_ONLY_LISTS = dv/unit/servo/tests.list dv/unit/bmca/tests.list
+COVERAGE_LISTS = $(filter-out $(SIMULATOR_ONLY_LISTS),$(wildcard dv/unit/*/tests.list)) dv/formal/tests.list dv/system/tests.list
+test-top:
+	mkdir -p $(BUILD)/test
+	python3 dv/coverage/simulator_runs.py $(BUILD)/test/simulator_runs.list $(COVERAGE_LISTS)
+	BUILD_DIR=$(BUILD) COVER_POINT_RUNS="$(COVER_POINT_RUNS)" \
+	  TEST_LIST="dv/net/tests.list dv/top/tests.list $(SIMULATOR_ONLY_LISTS) $(BUILD)/test/simulator_runs.list" dv/run_tests.sh
 
 # Long forms of the chain tests, and the single runs of the tests that chain_suite holds as cases
 test-long:
@@ -40,36 +58,50 @@ synth:
 	$(SYNTH_RUN) $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth
 
 # Layout of the synthesized netlist with its sign-off figures, the proof that
-# the routed netlist equals the synthesized one, the proof of the RTL unit by
-# unit against a netlist that keeps every module's ports and of that netlist
-# against the synthesized one, and the synthesized netlist's reset from
-# unknown state and one-step chain test. Every step runs, and the target fails
-# if any of them fails. Outside CI.
+# the routed netlist equals it, the proof of the RTL against it unit by unit,
+# the netlist's reset from unknown state, and the chain test with instance B
+# as the netlist. The netlist keeps every module's ports, so one netlist
+# links the RTL to the layout. Every step runs, and the target fails if any
+# of them fails. Outside CI.
+PNR_NETLIST = $(BUILD)/synth/$(TOP).v
 ROUTED = $(BUILD)/pnr/results/asap7/$(TOP)/base/6_final.v
+APART_UNITS = wc_rx_dispatch
 pnr: synth
 	mkdir -p $(BUILD)/gate
 	status=0; \
-	$(PNR_RUN) $(TOP) $(BUILD)/synth/$(TOP).v $(SDC) $(BUILD)/pnr || status=1; \
-	GOLDEN_NETLIST=$(BUILD)/synth/$(TOP).v $(PNR_EQUIV_RUN) $(TOP) $(FILELIST) $(ROUTED) - $(BUILD)/pnr/equiv_netlist || status=1; \
-	SYNTH_IN_PLACE=1 $(SYNTH_RUN) $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth_units || status=1; \
-	$(UNIT_EQUIV_RUN) $(TOP) $(FILELIST) $(BUILD)/synth_units/$(TOP).v $(BUILD)/synth_units/stages $(BUILD)/pnr/equiv_units || status=1; \
-	GOLDEN_NETLIST=$(BUILD)/synth_units/$(TOP).v $(PNR_EQUIV_RUN) $(TOP) $(FILELIST) $(BUILD)/synth/$(TOP).v - $(BUILD)/pnr/equiv_link || status=1; \
-	$(GATE_SIM_RUN) $(BUILD)/synth/$(TOP).v tb_gate_reset 1 $(BUILD)/gate/reset.log dv/gate/tb_gate_reset.sv || status=1; \
-	$(GATE_SIM_RUN) $(BUILD)/synth/$(TOP).v tb_wc_chain 1 $(BUILD)/gate/chain.log -f dv/gate/chain.f +test=onestep || status=1; \
+	$(PNR_RUN) $(TOP) $(PNR_NETLIST) $(SDC) $(BUILD)/pnr || status=1; \
+	GOLDEN_NETLIST=$(PNR_NETLIST) $(PNR_EQUIV_RUN) $(TOP) $(FILELIST) $(ROUTED) - $(BUILD)/pnr/equiv_netlist || status=1; \
+	EQUIV_APART="$(APART_UNITS)" $(UNIT_EQUIV_RUN) $(TOP) $(FILELIST) $(PNR_NETLIST) $(BUILD)/synth/stages $(BUILD)/pnr/equiv_units || status=1; \
+	$(GATE_SIM_RUN) $(PNR_NETLIST) tb_gate_reset 1 $(BUILD)/gate/reset.log dv/gate/tb_gate_reset.sv || status=1; \
+	GATE_SUFFIX=_netlist $(GATE_SIM_RUN) $(PNR_NETLIST) tb_wc_chain 1 $(BUILD)/gate/chain.log -f dv/gate/chain_netlist.f +test=gate_chain +dump_root=$(BUILD)/gate || status=1; \
 	exit $$status
 
-coverage:
-	COVERAGE_DIR=$(BUILD)/coverage dv/coverage/run_coverage.sh
+# The chain test with instance B as the synthesized netlist (NETLIST, by default
+# that of make synth) and A as RTL, about 1,400 CPU seconds. Outside CI.
+NETLIST ?= $(BUILD)/synth/$(TOP).v
+gate-chain:
+	mkdir -p $(BUILD)/gate
+	GATE_SUFFIX=_netlist $(GATE_SIM_RUN) $(NETLIST) tb_wc_chain 1 $(BUILD)/gate/chain.log -f dv/gate/chain_netlist.f +test=gate_chain +dump_root=$(BUILD)/gate
 
-# Coverage from the unit, formal and system lists only
-coverage-units:
-	COVERAGE_DIR=$(BUILD)/coverage-units TEST_LIST="$(wildcard dv/unit/*/tests.list) dv/formal/tests.list dv/system/tests.list" dv/coverage/run_coverage.sh
+# Coverage of the unit, formal-simulation and system lists under Verilator, with the cover
+# point samples of the simulator's suite runs, which make test or make test-top leaves in
+# $(BUILD)/test. Exits 1 when only a target is missed and 2 when anything broke.
+COVERAGE_ENV = COVERAGE_DIR=$(BUILD)/coverage TEST_LIST="$(COVERAGE_LISTS)" \
+  SIMULATOR_LOGS="$(COVER_POINT_RUNS:%=$(BUILD)/test/%.s1.log)"
+coverage:
+	$(COVERAGE_ENV) dv/coverage/run_coverage.sh
+
+coverage-runs:
+	$(COVERAGE_ENV) dv/coverage/run_coverage.sh runs
+
+coverage-report:
+	$(COVERAGE_ENV) dv/coverage/run_coverage.sh report
 
 formal:
 	BUILD_DIR=$(BUILD) dv/formal/run_formal.py
 
 mutants:
-	python3 dv/mutants/mutants.py run
+	python3 dv/mutants/mutants.py run --record
 
 clean:
 	rm -rf $(BUILD)

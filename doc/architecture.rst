@@ -104,7 +104,10 @@ sequenceId and egress latency, and the shim adds the latency to P as it takes
 the slot. From the reference count on, the shim adds the count advance times
 the step, and at the start of frame it inserts the sum and corrects the FCS. A
 port whose slot cannot be loaded in time sends the Sync with twoStepFlag set,
-and a Follow_Up follows it.
+and a Follow_Up follows it. The shim's report carries the twoStepFlag with which
+each frame left, and ``wc_sync`` sends a Follow_Up exactly for the Syncs whose
+report has it set. The Follow_Up therefore never depends on the one-step
+register, which software may write while Syncs are in flight.
 
 Adding the egress latency unscaled by the rate ratio leaves an error of the
 latency times the rate offset, 20 ps for 100 ns of latency at 200 ppm, which
@@ -178,7 +181,10 @@ beside ``make synth``.
    * - ``wc_csr``
      - 2,500
    * - ``wc_msg``
-     - 2,000
+     - 2,000. Synthesis (``make synth``) gives 2,061, over by 61, because each
+       port's output register holds ``tkeep`` and the frame tag beside
+       ``tdata`` (80 flip-flops) so that every ``m_axis`` output comes
+       straight from a flop
    * - ``wc_alu``
      - 1,500
    * - ``wc_bmca``

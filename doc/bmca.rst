@@ -258,7 +258,7 @@ first rule that fails discards it with the reason given:
 
 Dispatch already drops our own frames with ``RSN_OWN``, so the first rule only
 catches a frame that reaches the unit some other way. An Announce that passes
-is counted as received (``CNT_RX``) and compared with the port's current
+is compared with the port's current
 vector, which is ``R[p]`` when the info is received and ``M[p]`` otherwise.
 
 .. list-table::
@@ -463,9 +463,10 @@ after the port comes up:
 Counter events
 --------------
 
-Every Announce and Signaling message taken from dispatch gives one event
-(``CNT_RX`` or ``CNT_DISCARD`` with the reasons above), plus one event per
-receipt timeout. Timeout events wait as flags, so none is lost while
+Dispatch has already counted every Announce and Signaling message it hands
+over as received, so the unit gives a ``CNT_DISCARD`` event (with the reasons
+above) only for a message it discards, and one event per receipt timeout. An
+accepted message gives no event here, to avoid counting it twice. Timeout events wait as flags, so none is lost while
 ``cnt_ready`` is low.
 
 Reset and start-up

@@ -206,9 +206,9 @@ plan only, worked cases through it.
        link down and when the port leaves the master role.
      - ``msg_onestep_clear``, proofs ``p_clear_in_flight`` and
        ``p_drop_cleared``, top-level ``onestep_gm_change`` (grandmaster change
-       with loaded slots). The receipt-timeout half is covered at unit level
-       only, because the chain's grandmaster sends at 2^-7 s and its receipt
-       timeout is 23 ms
+       with loaded slots) and ``onestep_receipt_timeout`` (domain 0's Sync
+       receipt timeout at 2^-12 s with slots loaded behind stalled MACs) in
+       ``onestep_suite``
    * - DR-14
      - The latency budget summed to 0.752 + 0.45 + 0.3 = 1.502 us for a
        94-byte one-step Sync at 1G.

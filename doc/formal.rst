@@ -35,8 +35,9 @@ Properties
      - proved
    * - ``p_fup_after_report``
      - A Follow_Up request for port p, domain d and sequenceId s comes after
-       ``wc_sync`` was given the egress report (``TXK_SYNC``, not dropped) of
-       the Sync sent on p in d with sequenceId s.
+       ``wc_sync`` was given the egress report (``TXK_SYNC``, not dropped,
+       ``two_step`` set) of the Sync sent on p in d with sequenceId s. A Sync
+       reported as sent one-step therefore never gets a Follow_Up.
      - k-induction, depth 4 (yices)
      - proved
    * - ``p_fup_ref``
@@ -132,7 +133,10 @@ Lemmas
 k-induction needs the properties to be inductive, so the ``wc_sync`` harness
 also proves lemmas on the unit's own state, read through the wrapper
 ``fv_sync_dut``. Each run proves its property together with the lemmas it
-needs.
+needs. Every run but ``taken_offered`` takes ``l_job_state`` together with
+``l_records``, ``l_reported``, ``l_owner``, ``l_pair``, ``l_single`` and
+``l_context``, because ``l_job_state`` holds only with the context lemmas (see
+below), and ``abandoned`` adds ``l_abandoned``.
 
 The lemmas lean on the stale flag of each job. A stale job raises no new
 record or ingress write and goes idle, and only a write it already held on the
@@ -154,7 +158,10 @@ that holds the upstream sequenceId of its relay.
        slot that is requesting. The context response queue holds exactly the
        one read in flight, and a slot waiting for a record is its owner. The
        Sync request queue is consistent, and a pairing in progress always has
-       a free slot.
+       a free slot. Every *busy* relay record is held by a relay job that is
+       not stale. With no one-step port, no record therefore waits for a
+       prepare, and no prepare starts. A record job started from a context of
+       an old generation would break this, which ``l_context`` rules out.
    * - ``l_records``
      - A stamped relay record, and every record that a job reads, was written
        since reset.
@@ -209,9 +216,10 @@ and of the receive and transmit pages.
      - An offer is held unchanged until taken. It may be withdrawn after four
        cycles without ``rx_ready``, or at once when its port is down.
    * - ``wc_msg`` reports
-     - Free, except that the watched report is delivered at most once. This
-       stands for one report per frame and for sequenceIds that do not wrap
-       within the run.
+     - Free, ``two_step`` included, except that the watched report is
+       delivered at most once. This stands for one report per frame and for
+       sequenceIds that do not wrap within the run. The simulation test
+       reports one Sync in ten as sent one-step.
    * - Timer events, roles, links, ``gm_change``, transmit and queue ready
        signals
      - Free.
@@ -265,6 +273,11 @@ test on seeds 2 and 3.
      - ``s_fup_one_port`` fires
    * - ``p_fup_after_report``
      - ``wc_sync``: a port job takes the report's sequenceId plus one
+     - induction fails
+     - ``s_fup_after_report`` fires
+   * - ``p_fup_after_report``
+     - ``wc_sync``: a report with ``two_step`` clear starts a Follow_Up as a
+       two-step one does
      - induction fails
      - ``s_fup_after_report`` fires
    * - ``p_fup_once``
@@ -627,10 +640,11 @@ nothing to prove.
 
 The last full run (``make formal BUILD=build/formal`` with ``JOBS=2``, on the
 shared 8-core machine) passed every proof and caught every fault. It took
-9 min 41 s and 709 CPU seconds (user and system time of the whole run). The
-proof runs below add up to 601 s of wall time, run two at a time, and the
-fault checks took the rest. Before the slot proofs were added the same
-run took 5 min 53 s and 394 CPU seconds. Work folders are placed under
+17 min 53 s and 1,157 CPU seconds (user and system time of the whole run). The
+proof runs below add up to 1,533 s of wall time, run two at a time, and the
+fault checks took the rest. Before the pairing runs took all the context
+lemmas the same run took 9 min 41 s and 709 CPU seconds, and before the slot
+proofs were added 5 min 53 s and 394 CPU seconds. Work folders are placed under
 ``build/formal/formal``.
 
 .. list-table::
@@ -643,12 +657,12 @@ run took 5 min 53 s and 394 CPU seconds. Work folders are placed under
    * - ``sync_pairing_taken_offered``
      - smtbmc yices, BMC
      - 24
-     - 40
+     - 45
    * - ``sync_pairing_one_port``, ``_after_report``, ``_ref``, ``_once``,
        ``_abandoned``
      - smtbmc yices, k-induction
      - 4
-     - 21, 32, 111, 45, 21
+     - 210, 190, 264, 312, 204
    * - ``msg_guard``
      - abc pdr
      - unbounded
@@ -656,21 +670,21 @@ run took 5 min 53 s and 394 CPU seconds. Work folders are placed under
    * - ``tio_fifo``
      - abc pdr
      - unbounded
-     - 76
+     - 86
    * - ``slot``
      - smtbmc yices, BMC
      - 37
-     - 119
+     - 106
    * - ``slots_one_in_flight``, ``_load_free``, ``_load_held``,
        ``_clear_in_flight``, ``_drop_cleared``, ``_loads_together``,
        ``_withdrawn_stable``
      - abc pdr
      - unbounded
-     - 8, 9, 8, 15, 18, 14, 38
+     - 8, 8, 9, 10, 14, 9, 33
    * - ``slots_cover``
      - smtbmc yices, cover
      - 40
-     - 15
+     - 14
 
 Yosys reads the RTL with ``read_slang --ignore-assertions``, because its
 proofs take only immediate assertions and single-expression ``assert
@@ -692,6 +706,8 @@ Not covered
   stream. The guard proof starts from the word that the builder reads.
 - One-step egress in ``wc_sync``. Its harness drives a zero register image,
   so no port has ``one_step_enable`` set and the one-step channel stays idle.
+  The Follow_Up decision from a report's ``two_step`` is covered, since that
+  flag is free.
   One-step receive is covered, and the slot protocol is covered by its own
   harnesses.
 - The slot on XGMII, and the slot with the core and transmit clocks apart.

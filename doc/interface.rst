@@ -128,6 +128,10 @@ and there are two domains.
      - clk
      - level interrupt
 
+Every ``m_axis`` output is driven directly by a flip-flop clocked by ``clk``,
+so the MAC's inputs see no logic of the engine. ``tkeep`` bits 0 and 1 are
+tied high, because every generated frame has an even length.
+
 Frame tag
 ---------
 
@@ -248,6 +252,13 @@ Requests that meet
        execute one at a time. The latency write is judged by the
        ``ONE_STEP_ENABLE`` value that every earlier write has left and by the
        slot loads in flight in its own execution cycle.
+   * - ``ONE_STEP_ENABLE`` bit p written while a Sync of port p is in flight
+     - No Sync is withdrawn or sent twice. The relay reads the bit when it
+       takes the Sync (the first look of a one-step Sync, or the tick of an
+       originated one), and the message engine reads it again when it starts
+       the port's slot load, where a clear bit sends the port two-step at once.
+       A loaded frame leaves one-step whatever the bit holds later. Port p gets
+       a Follow_Up exactly for each Sync whose frame left with twoStepFlag set.
    * - ``LCLK_SNAP`` write and a read of ``LCLK_SEC_*`` in one cycle
      - The read returns the previous snapshot.
    * - Two increments of one counter in flight
@@ -692,6 +703,10 @@ the message:
      -
      - 28
      - gPTP-capable receipt timeout of the neighbor
+   * -
+     -
+     - 30
+     - one-step Sync marked bad by the transmit shim
 
 After a core reset, and after ``CNT_CTRL.CLEAR``, the block waits until the
 counter pipeline is empty and then writes zero to all 256 words, one per

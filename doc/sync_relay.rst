@@ -50,7 +50,8 @@ request and response structs are type parameters (``alu_req_t``,
      - Two-step and one-step Sync requests, Sync withdrawals (``cancel`` = 1) and
        Follow_Up requests. A request is held unchanged until ``tx_ready``.
    * - ``rpt_*``
-     - Egress reports of relayed Syncs. Reports of other kinds are taken and ignored.
+     - Egress reports of relayed Syncs, each with ``two_step``, the twoStepFlag
+       with which the frame left. Reports of other kinds are taken and ignored.
    * - ``alu_*``
      - The Sync relay channel of ``wc_alu``. The tag is ``{operation[3:0], job[3:0]}``.
    * - ``os_alu_*``
@@ -101,7 +102,8 @@ ready in the loaded context, the job goes on to compute the Follow_Up at once.
 Otherwise it writes the egress time and the port's sequenceId into the port's
 relay record (``ctx_pd_addr(p, d, 2)``) and marks the record *stamped*. A
 report with ``dropped`` set clears the record, so that port gets no
-Follow_Up.
+Follow_Up. So does a report with ``two_step`` clear, because that frame left
+one-step and carries its own correction (see One-step transmit).
 
 A Follow_Up from the slave port whose sequenceId equals the held Sync's pairs
 with it. The sequencer waits until the ingress job of that Sync has written
@@ -234,8 +236,9 @@ four. A Follow_Up 17 offered meanwhile is discarded as a duplicate, and Sync
 One-step transmit
 -----------------
 
-A master port ``m`` sends one-step when ``regs.one_step_enable[m]`` is set and
-everything the correction needs is present when the frame is committed. That
+A master port ``m`` is requested one-step when ``regs.one_step_enable[m]`` is
+set as the Sync is taken and everything the correction needs is present when
+the frame is committed. That
 is the case for the relay of a one-step Sync and for every Sync originated as
 grandmaster (see One-step origination). The relay of a two-step Sync is sent
 two-step on every port.
@@ -249,8 +252,14 @@ one-step ports, and make one request for all of them.
 At the first look of a one-step Sync, the Sync request queued for the domain
 leaves out the eligible ports with ``one_step_enable`` set. Their relay
 records are set *busy* with no job on them, which means that they wait for the
-prepare. The prepare runs beside the Follow_Up job of the pairing rather
-than after it. The sequencer starts it as soon as the pairing has read the
+prepare. The unit reads ``one_step_enable`` only here and at the tick of an
+origination. From then on, a record waits for the prepare when it is *busy*
+and no port job holds it, whatever the register holds. A two-step port whose
+report starts a job during the prepare therefore never joins the one-step
+request, and a port whose bit is cleared after the first look stays in it.
+
+The prepare runs beside the Follow_Up job of the pairing rather than after
+it. The sequencer starts it as soon as the pairing has read the
 ingress time ``i`` into the loaded context (or, for a context that is already
 ready, in any cycle where it could start a record job), ahead of the domain's
 stamped records. It takes a job slot, runs on the one-step channel of
@@ -352,14 +361,18 @@ so the words that the frame is built from (origin and TLV in domain word 0,
 ``r`` in domain word 2) are still those of its relay when the request is
 taken. ``wc_msg`` checks them again when it builds the frame.
 
-A report with ``fallback`` set for a port that was requested one-step means
-that the frame left with twoStepFlag set, because the shim fell back or
-``wc_msg`` sent it two-step at once. It is treated as the report of a two-step
-relay, so the port gets its Follow_Up with ``correction_m`` from the egress
-timestamp. A report without ``fallback`` ends the relay of that port with no
-Follow_Up. A ``dropped`` report ends it as for two-step. A port counts as
-requested one-step while its ``one_step_enable`` is set and its domain holds a
-one-step Sync or has no slave port (see Limits).
+The report of every Sync says how its frame left. A report with ``two_step``
+set means that the frame left with twoStepFlag set, because it was requested
+two-step, the shim fell back, or ``wc_msg`` sent it two-step at once. The port
+then gets its Follow_Up with ``correction_m`` from the egress timestamp. A
+report with ``two_step`` clear ends the relay of that port with no Follow_Up,
+and a ``dropped`` report ends it as for two-step. The unit decides from the
+report alone and never from ``one_step_enable``, which software may write at
+any time. For example, port 4 is requested one-step and its bit is cleared
+while the request waits for ``tx_ready``. ``wc_msg`` then sends port 4
+two-step at once, its report has ``two_step`` set, and port 4 gets its
+Follow_Up. Had the bit been cleared after the slot was loaded, the frame would
+have left one-step and port 4 would get none.
 
 The reference count lies 64 counts (142 ns) after the prepare starts. With the
 ALU free the chain ends 38 to 42 counts later, so the request heads
@@ -529,7 +542,7 @@ ns x 2^16) and the step and lane term of the domain clock's rate. A frame
 stamped at count ``c`` thus carries an originTimestamp and a correctionField
 whose sum is ``D(T(ref)) + L(m) + (c - ref) x step``, the domain time at its
 SFD plus the egress latency, to within the latency times ``Ar / 2^41``. A
-report with ``fallback`` set gets the originated Follow_Up of a two-step port.
+report with ``two_step`` set gets the originated Follow_Up of a two-step port.
 
 Context words
 -------------
@@ -722,7 +735,8 @@ Each port and domain has a two-bit record state in flops.
    * - sent
      - Sync requested, report awaited
    * - busy
-     - a job holds the relay
+     - a job holds the relay, or, with no job on it, the record waits for the
+       one-step prepare
    * - stamped
      - egress time written to the record, Follow_Up terms awaited
 
@@ -804,10 +818,6 @@ All events are ``CNT_DISCARD``.
 Limits
 ------
 
-- ``regs.one_step_enable`` of a master port must not change while a Sync of
-  its domain is in flight. The unit tells the report of a one-step Sync from
-  that of a two-step Sync by this register, because the report says only
-  whether the frame fell back.
 - The egress latency is added to the prepared correction without the rate
   ratio, which leaves ``L(m) x r / 2^41``. With latencies up to 600 ns and rate
   offsets up to about 1,100 ppm, the worst error of a completed one-step
@@ -886,8 +896,11 @@ egress time within 1 ns. For originations the grandmaster model checks the
 origin in domain word 0, ``prepared`` and the rate in domain word 2 exactly
 against the domain clock at ``T(ref)`` on one anchor line, and the origin plus
 the completed correction against the domain time at the egress within 1 ns.
-Every transmit request must stay unchanged until ``tx_ready``, and a report
-without ``fallback`` of a port sent one-step must give no Follow_Up. The
+Every transmit request must stay unchanged until ``tx_ready``. The ``wc_msg``
+model sends a port of a one-step request two-step at once when its
+``one_step_enable`` is clear as it takes the request, as ``wc_msg`` does, and
+reports each frame's twoStepFlag. A port must get a Follow_Up for every
+reported Sync that left two-step and none for one that left one-step. The
 ``wc_msg`` model can hold ``tx_ready`` low for a set number of cycles on every
 one-step request.
 
@@ -952,6 +965,15 @@ slots and cycles named. Each test fails if its case was not reached.
        with one-step relays, one-step ports changed with the ticks stopped,
        fallback and dropped reports, anchors moved with rate changes, slow ALU
        and transmit channel
+   * - ``sync_onestep_mode``
+     - ``one_step_enable`` of master ports written in both directions during
+       one-step relays: a few cycles after the first look, while the one-step
+       request is held, after it is taken with the reports held back, and late
+       in the relay. Every round flips at least one port each way. The test
+       fails unless it saw a port cleared before the request and one cleared
+       while the request was held, both sent two-step, one cleared after the
+       request was taken and sent one-step, and one set after the first look
+       and sent two-step
    * - ``sync_reload_clear``
      - a reload of domain 0 whose last word returns in the cycle where the next
        Sync of domain 0 is taken, with its reports ahead of its Follow_Up
@@ -982,3 +1004,6 @@ copy of the RTL with the drop of such a request removed, which it failed, as
 were copies with the egress latency put back into ``prepared``, one port left
 out of the mask, and the grandmaster's fraction, rate word and report routing
 broken.
+The test ``sync_onestep_mode`` failed on all three seeds against a copy of the
+unit that chose the ports of the one-step request, and the Follow_Up of a
+report, by the value of ``one_step_enable`` in the cycle it handled them.

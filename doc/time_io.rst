@@ -318,4 +318,6 @@ ends the level check resumes. Events read back
 must be the expected events in order, and every expected event that is missing
 must be counted in ``EVT_DROPPED``, in counter events and by
 ``IRQ_EVENT_OVERFLOW``. The FIFO itself is also covered by the conservation
-proof on the formal page.
+proof on the formal page. The ``tio_saturate`` test drops 65,540 events while
+the selected domain has no clock and reads ``EVT_DROPPED`` as 0xFFFF, with one
+counter event for every drop.

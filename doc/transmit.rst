@@ -562,6 +562,12 @@ two-step. A grandmaster change reaches ``wc_msg`` as a withdrawal or a newer
 Sync request from ``wc_sync``. A frame already picked is never withdrawn, and
 it leaves with the correction it was prepared with.
 
+The record ends on the port's own report or completion, whichever comes
+first, and on nothing of another port. The ``msg_onestep_held`` unit test
+holds a Sync's completion back past the port's next one-step Sync, which must
+be loaded, and then holds both its report and completion while another port's
+report returns, so that the port's next Sync must go two-step at once.
+
 Frame
 ~~~~~
 
@@ -606,7 +612,7 @@ origination's ``ref_id`` in bits 239:224. The builder compares those bits with
 the domain's Sync ref_id before it writes the flags. When they differ, a newer
 Sync of the domain has been paired since the prepare, and the frame is built as
 the two-step Sync of the Frames tables, its slot is cleared and its report
-comes back with ``fallback`` set.
+comes back with ``two_step`` set.
 
 The frame takes six builder steps: the ref word, domain word 0 twice, domain
 word 2, and the read-modify-write of port-domain word 0 that advances the Sync
@@ -622,13 +628,27 @@ with tshark and compares each of these fields.
 Reports
 ~~~~~~~
 
-A Sync report from a port with ``regs.one_step_enable`` set and ``two_step``
-set is routed to ``wc_sync`` with ``fallback`` set: the frame left two-step,
-because the shim fell back or because it was sent two-step at once. ``wc_sync``
-then sends that port's Follow_Up with the residence from the reported egress
-timestamp. The Follow_Up guard is recorded only by a report with ``two_step``
-set, so it takes the Follow_Up of such a Sync and refuses one for a Sync that
-went out one-step. A port whose one-step transmit is off reports as before.
+Every routed report carries ``two_step``, the twoStepFlag with which the frame
+left the shim. A Sync that left two-step has it set, whether it was requested
+two-step, was sent two-step at once or the shim fell back, and ``wc_sync`` then
+sends that port's Follow_Up with the residence from the reported egress
+timestamp. A Sync that left one-step has it clear and gets no Follow_Up. The
+Follow_Up guard is recorded only by a report with ``two_step`` set, so it takes
+the Follow_Up of such a Sync and refuses one for a Sync that went out one-step.
+
+``regs.one_step_enable`` is read once for each port of a one-step request, when
+the loads start, and it decides only whether the port is loaded. A write to the
+register after that changes neither the frame nor its report, so ``wc_msg``,
+the shim and ``wc_sync`` always agree on the mode of a Sync. For example, port 6
+is loaded, and its bit is cleared before its frame is built. The frame still
+leaves one-step with its prepared correction, the report has ``two_step``
+clear, and port 6 gets no Follow_Up. A port of the request whose bit was cleared
+before the loads started is sent two-step at once and gets its Follow_Up.
+The ``msg_onestep_mode`` unit test clears the bit of a loaded port once its
+frame has left and of another once its load has answered, and sets it for a
+port sent two-step at once, each before the report. It checks the ``two_step``
+of every report and that the guard takes the Follow_Ups of exactly the Syncs
+that left two-step.
 
 Latency
 ~~~~~~~
@@ -652,14 +672,33 @@ is only offered in the epoch in which it was picked, so this is also the epoch
 of its record, and a frame that runs on past a link down keeps its serial to
 ``tlast``. Completions carry the tag back.
 
-Each port has an output register. ``tvalid``, ``tdata``, ``tkeep``, ``tlast``
-and ``tuser`` are stable from the cycle ``tvalid`` rises until the beat is
-taken. A port offers at most one beat every two cycles (14.4 Gb/s at 450 MHz),
-and ``tvalid`` may be low between beats and between frames. Once the MAC
-takes ``tlast``, the slot holds the frame's kind until its ``CNT_TX`` event is
-taken, and is freed in that cycle. The port cannot start its next frame before
-then in any case (see Counter events), and with ``cnt_ready`` high the slot is
-free one to a few cycles after ``tlast``.
+Each port has an output register, and every ``m_axis`` output is wired straight
+from it with no logic in between. A beat's ``tlast`` and ``tkeep`` are worked
+out one beat ahead, from the beat count and the frame's kind (and for an
+Announce, the path length), and are loaded with the beat, as are the kind and
+domain of the tag. ``tvalid``, ``tdata``, ``tkeep``, ``tlast`` and ``tuser``
+are stable from the cycle ``tvalid`` rises until the beat is taken. Every frame
+has an even length, so ``tkeep`` bits 0 and 1 are always set and each higher
+pair of bits comes from one flop.
+
+``make synth`` reports the worst path to each group of ``m_axis`` outputs.
+Each starts at its flop and passes only the flop's output inverter (the
+ASAP7 flops give QN), or for the second bit of a keep pair also a buffer at
+the port, and ``tlast`` is the inverted output of the flop that drives
+``tkeep[7:6]``. The worst slack with ideal clocks is 1,131 ps, on ``tkeep``.
+The ``msg_stream`` unit test sends every frame kind on every port, with
+Announce paths of no entry, one entry and 128 entries, under random, bursty
+and sparse ``tready``, until each frame shape has been stalled both inside the
+frame and on ``tlast`` on GMII and XGMII ports. Every msg test checks the
+AXI4-Stream rules and each frame's beats and last ``tkeep`` against the
+Frames table.
+
+A port offers at most one beat every two cycles (14.4 Gb/s at 450 MHz), and
+``tvalid`` may be low between beats and between frames. Once the MAC takes
+``tlast``, the slot holds the frame's kind until its ``CNT_TX`` event is taken,
+and is freed in that cycle. The port cannot start its next frame before then in
+any case (see Counter events), and with ``cnt_ready`` high the slot is free one
+to a few cycles after ``tlast``.
 
 The frame buffer read of a port's next beat never waits on ``tready``, which
 arrives late in the cycle. The read is issued when the output register is
@@ -730,7 +769,8 @@ domainNumber for Sync and Follow_Up, and 0 for the Pdelay types. The report
 matches when that record is waiting for a report and its sequenceId equals the
 report's. A matched report of a Sync, Pdelay_Req or Pdelay_Resp is routed as
 ``wc_tx_rpt_t`` (port, domain, kind, sequenceId, ref_id, ``tx_ts`` from the
-report's count and lane, ``fallback`` as in One-step Sync) on ``sync_rpt_*`` for Sync and on
+report's count and lane, and ``two_step``, the frame's twoStepFlag from the
+report) on ``sync_rpt_*`` for Sync and on
 ``pdelay_rpt_*`` for the two Pdelay kinds. Follow_Up and
 Pdelay_Resp_Follow_Up reports only complete their record. Announce and
 Signaling have no record, since they need no timestamp: their reports are
@@ -744,7 +784,11 @@ The report flags are set by the transmit shim, which the port units
 specification describes with its one-step slot. A Sync reported with
 ``two_step``, ``one_step_done`` and ``fallback`` all clear left the shim marked
 bad after a one-step insertion whose sequenceId did not match the slot, or with
-a messageLength the shim could not use. No receiver takes that frame.
+a messageLength the shim could not use. No receiver takes that frame. Its
+report is routed with ``two_step`` clear, so the frame gets no Follow_Up, and
+the Sync is counted as a discard of its port with reason
+``RSN_ONESTEP_MISMATCH``. No interrupt is raised for it. The ``msg_onestep_bad``
+unit test checks this count, the report and the refused Follow_Up.
 
 Follow_Up guard
 ~~~~~~~~~~~~~~~
@@ -969,6 +1013,9 @@ Counter events
    * - report without a record, refused Follow_Up
      - ``CNT_DISCARD``, ``RSN_NO_RECORD``
      - of the report, Follow_Up
+   * - matched report of a Sync that the shim marked bad
+     - ``CNT_DISCARD``, ``RSN_ONESTEP_MISMATCH``
+     - Sync
    * - request of an unsupported kind, or for a port that is down
      - ``CNT_DISCARD``, ``RSN_TYPE`` or ``RSN_LINK_DOWN``
      - of the request

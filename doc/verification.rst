@@ -111,8 +111,40 @@ The scoreboard measures, for every checked correction, preciseOriginTimestamp
 (or originTimestamp) plus correction against the grandmaster's time at the
 timestamp point of the frame at the egress pins. The error of one hop is that
 error less the error of the same Sync as it left the upstream instance (zero
-for the grandmaster). ``e2e``, ``e2e_randinit`` and ``onestep`` fail when any
-hop exceeds the 10 ns budget, and every test prints the worst hop.
+for the grandmaster). ``e2e``, ``e2e_randinit``, ``onestep`` and every case of
+``onestep_suite`` fail when any hop exceeds the 10 ns budget, and every test
+prints the worst hop with the case and Sync that gave it. The scoreboard
+splits that hop's error into the terms that carry it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Term
+     - Error against the grandmaster
+   * - link delay
+     - incoming origin and correction plus the mean link delay the model
+       expects the design to apply (scaled by the rate ratios), against the
+       grandmaster's time at the ingress timestamp point, less the upstream
+       hop's own error
+   * - timestamps
+     - the residence from the model's ingress and egress timestamps, against
+       LocalClock's advance between the two timestamp points at the pins
+   * - rate ratio
+     - the cumulative rate ratio the model expects, against the true ratio of
+       grandmaster time to LocalClock, over the residence
+   * - correction against the model
+     - the correction sent, against the middle of the model's range
+
+A case that moves an instance's time on purpose leaves a stated span of
+one port out of the hop check, and the scoreboard counts and prints the
+relays it left out. Only ``onestep_latency_writes`` does so. It sets
+``EGRESS_LATENCY`` of A's port 5 40.2 ns above the port's path latency for two
+Syncs, which then carry 40.2 ns too much correction, since the register
+claims a longer path than the pins have. Without that span those two Syncs
+give a hop error of 39.7 ns at A, of which the timestamps term is 40.8 ns
+and the link delay -1.0 ns. The cases with grandmaster changes, resets and
+link downs leave nothing out, and their relays stay within the budget.
 
 Timestamps inside an instance (t1, t4, ingress and egress) are not visible at
 the pins, so the model predicts them. A port stamps a frame with LocalClock at
@@ -193,15 +225,16 @@ Pdelay_Req soon after they are enabled rather than up to an interval later.
 
 The tests whose names begin with ``onestep`` run with every master port of A
 and B set in ``ONE_STEP_ENABLE`` and a one-step grandmaster. In
-``onestep_suite`` they are cases, with four more: ``onestep_sequence_ids``
+``onestep_suite`` they are cases, with seven more: ``onestep_sequence_ids``
 (DR-10: nine one-step ports brought up at different times, every Sync
 one-step and no fallback), ``onestep_late_load`` (the second of two Syncs
 swept from 0 to 240 ns behind the first, so that its loads may come after the
 reference count; every Sync leaves correct or two-step with its Follow_Up),
 ``onestep_latency_writes`` (DR-12: ``EGRESS_LATENCY`` written over and over
 during one-step relay, every write refused, and the new value taken once the
-port's one-step bit is cleared) and ``onestep_recovery`` (DR-11: one-step
-resumes on every port after the link-down and reset cases).
+port's one-step bit is cleared), ``onestep_recovery`` (DR-11: one-step
+resumes on every port after the link-down and reset cases) and the three
+cases at the end of the table below.
 
 .. list-table::
    :header-rows: 1
@@ -334,6 +367,40 @@ resumes on every port after the link-down and reset cases).
      - The MAC sends a one-step Sync with a wrong FCS on ports 4 and 9. It
        must leave the shim with a wrong FCS.
      - CRC fold
+   * - ``onestep_receipt_timeout``
+     - A's log sync interval of domain 0's slave port at -12 and
+       syncReceiptTimeout at 1, the shortest that give a timeout (0 would put
+       the deadline at the tick of the Sync itself). The MACs of ports 4 and 9 stop taking frames
+       and two-step Syncs of domains 1 and 2 fill both of their frame-buffer
+       slots, so domain 0's next one-step Sync is loaded into their shims and
+       waits. The grandmaster then stays silent. The timeout must raise
+       ``IRQ_SYNC_TIMEOUT`` no earlier than its deadline and count a Sync
+       discard on both ports, and once the MACs run again no port of A may
+       send a Sync of domain 0, while the Syncs of domains 1 and 2 leave with
+       their Follow_Ups. The next grandmaster Syncs must leave one-step on
+       every port.
+     - DR-13, receipt-timeout half
+   * - ``onestep_fallback_load``
+     - One-step Syncs of the four domains reach A within the same
+       microsecond, while all nine partners of A send a Pdelay_Req at once,
+       the partners of ports 4 to 9 send maximum-size frames into A and A's
+       MACs send maximum-size frames on alternate ports each round (six
+       rounds). A Sync of a one-step upstream that leaves a one-step port
+       with twoStepFlag set is a fallback unless the port sent another
+       domain's Sync of that round one-step. The case prints each fallback
+       with its instance, port, domain, messageLength and the idle bytes
+       ahead of it on the line, and fails on a fallback ahead of which the
+       line had more than 32 idle bytes or that lacks its Follow_Up.
+     - one-step fallback under load
+   * - ``onestep_enable_writes``
+     - ``ONE_STEP_ENABLE`` of A written with a random mask every 0.1 to
+       3.1 us (fixed seed) during six rounds of the four domains' one-step
+       Syncs. Every Follow_Up must match a two-step Sync sent before it on its
+       port, every two-step Sync (twoStepFlag set, fallbacks included) must
+       get its Follow_Up, and every one-step Sync must carry the model's
+       correction. A one-step Sync is accepted on a port whose bit was set at
+       some time between the Sync's arrival and its departure.
+     - ``ONE_STEP_ENABLE`` changes during relay
 
 Planned tests for parts not built yet
 -------------------------------------
@@ -401,6 +468,30 @@ from the port path latencies:
    * - one-step relay latency to nine ports (``onestep_latency``)
      - every port within 1.5 us of the SFD in; the core's share from the last
        FCS byte in to the last ``tlast`` at most 419.3 ns, against 0.44 us
+   * - time error of one hop in every case of ``onestep_suite`` (``make test``)
+     - worst 4.37 ns at A (``onestep_domains``, link delay -2.23 ns and
+       correction against the model -2.22 ns) and 3.39 ns for B's hop alone,
+       against 10 ns, outside the one span left out (two Syncs of
+       ``onestep_latency_writes``, 39.71 ns)
+   * - receipt timeout with loaded slots (``onestep_receipt_timeout``)
+     - timeout seen 2.5 us after its deadline, no Sync of domain 0 sent after
+       it, the next Syncs one-step on ports 4 and 9
+   * - one-step fallback under load (``onestep_fallback_load``)
+     - in six rounds 124 Syncs one-step, 173 two-step behind another
+       domain's one-step Sync on the same port, no fallback (54 Syncs met an
+       idle line, 243 a busy one). The case fails in the suite on a
+       correction at B outside the model (see ``dv/known_issues.list``). The
+       long form (12 rounds, run alone, ``make test-long``) had 244 one-step,
+       350 behind another domain's one-step Sync and no fallback, and failed
+       on a second Pdelay_Resp from B for one request
+   * - ``ONE_STEP_ENABLE`` written during relay (``onestep_enable_writes``)
+     - 74 writes in six rounds (157 in twelve in the long form), every
+       Follow_Up with its two-step Sync, every two-step Sync with its
+       Follow_Up, every one-step correction within the model
+   * - CPU time of ``onestep_suite`` (``make test``)
+     - 1,564 s with ``onestep_receipt_timeout``, ``onestep_fallback_load``
+       and ``onestep_enable_writes`` (1,220 s without them), seed 1, on a
+       loaded machine
 
 The tests that fail are listed in ``dv/known_issues.list`` with their reason.
 
@@ -443,6 +534,10 @@ picks lines of a unit and gives each a fault from a fixed list of operators,
 and ``mutants.py run`` applies each row to its own copy and runs the first seed
 of every test in the unit's list (``make mutants`` runs them all). A row is
 killed when a test fails. A build error or a wall-clock time-out kills nothing.
+The tests of a row run one at a time, and the first failure ends the row. The
+test that killed each row is kept in ``dv/mutants/kills.tsv``, which ``make
+mutants`` rewrites, and it runs first the next time, so a row that is still
+killed by it costs one test run.
 
 A survivor is accepted in one of two ways:
 
@@ -457,8 +552,9 @@ A survivor is accepted in one of two ways:
   and no proof. At most two rows may be waived, and a row may not be both
   waived and proved.
 
-Four survivors widen a loop by one pass whose extra pass only writes one
-element past the end of an array, which is dropped, and they are proved. A
+Five survivors widen a loop by one pass whose extra pass only writes one
+element past the end of an array, which is dropped, or reads one there under a
+condition that never holds, and they are proved. A
 RAM macro in the proved module is kept as a black box in both designs and
 compared at its pins. No row is waived.
 
@@ -494,9 +590,16 @@ compared at its pins. No row is waived.
      - equal in every cycle after a reset of two clock edges, with no bound on
        the depth
      - 3 s in each of two runs
+   * - m608
+     - loop over the records of the chosen stamp in ``wc_msg_records.sv``
+     - ``wc_msg_records``
+     - equal in every cycle after a reset of two clock edges, with no bound on
+       the depth (the extra pass reads past the record row, but only for a
+       record index that the stamp decode never gives)
+     - 11 s
 
 The run times are the range over the runs made on a loaded machine, and
-include the synthesis of the mutated module, so the four proofs add one to two
+include the synthesis of the mutated module, so the five proofs add one to two
 minutes to ``make mutants``. A row with a proof runs the proof before its
 tests, because a copy that is proved equivalent cannot fail a test. Rows with
 a proof, which run a proof or a whole list, start first, and the rows that the

@@ -1,34 +1,43 @@
 Coverage
 ========
 
-The simulator that runs the test suite counts no coverage, so we measure line
-and branch coverage by running the same testbenches a second time under
-Verilator 5.052. ``make coverage`` reads the same test lists as ``make test``
-(``dv/unit/*/tests.list`` and ``dv/*/tests.list``) and the short forms of the
-network tests (``dv/net/tests_short.list``), so a new list is picked up without
-any change to the flow. Every test line is run on every one of its
-seeds, the coverage data of the passing runs is merged with
-``verilator_coverage``, and ``dv/coverage/report.py`` gives the figures for the
-files under ``rtl/`` and the hits of the test plan's cover points.
+The simulator that runs the test suite counts no line or branch coverage, so
+we measure it by running the unit, formal-simulation and system testbenches a
+second time under Verilator 5.052. ``make coverage`` reads the lists
+``dv/unit/*/tests.list``, ``dv/formal/tests.list`` and ``dv/system/tests.list``,
+so a new test is picked up without any change to the flow. The one exception
+is the ``servo`` list (``SIMULATOR_ONLY_LISTS`` in the Makefile). Its runs
+take over 4.5 CPU minutes each under Verilator, so it runs in the simulator
+only, and ``wc_servo`` is counted from the system list. Every test line
+runs on every one of its seeds, the data of the passing runs are merged with
+``verilator_coverage``, and ``dv/coverage/report.py`` gives the figures over
+the files of ``rtl/wc_gptp.f``.
 
-The target is met when all three of these hold over the files of
-``rtl/wc_gptp.f``, and ``make coverage`` fails otherwise:
+The cover points of the test plan are counted in both tools. The Verilator
+runs give the bins of every covergroup, and the simulator's runs of
+``chain_suite`` and ``onestep_suite`` in ``make test`` give the bins that need
+two instances with traffic (one-step lanes, fallback causes, the rollover in
+residence and the resets in mid-frame). Verilator ran the chain several times
+more slowly than the simulator (``e2e`` at 0.31 us of simulated time per CPU
+second on an earlier testbench, against 2.45 in the simulator). The report
+adds the two together.
+
+The target is met when all three of these hold, and ``make coverage`` fails
+otherwise:
 
 - at least 90% of lines are hit;
 - at least 90% of branches are hit;
 - every bin of every cover point is hit at least once.
 
-A bin that is never hit is listed by name in the report, and the target fails.
-
 How it is measured
 ------------------
 
 Each testbench is built once for every filelist, top module and parameter set
-that the lists name. Verilator takes ``-G`` when it builds the model, so a test
-that overrides a parameter (``bmca_small``, ``csr_small``) gets a build of its
-own. The builds share one make job server (``JOBS``, by default ``nproc``) and
-start with the largest sources, so the top-level testbenches are never left
-until last.
+that the lists name, whichever list a test is in. Verilator takes ``-G`` when
+it builds the model, so a test that overrides a parameter (``bmca_small``,
+``csr_small``, ``tio_small``) gets a build of its own. Builds and runs share
+one make job server (``JOBS``, by default ``nproc``). The largest sources are
+built first, and the runs of a build start as soon as it is done.
 
 .. list-table::
    :header-rows: 1
@@ -50,17 +59,20 @@ until last.
    * - ``dv/coverage/coverage.vlt``
      - Turns line coverage off for ``dv/``, which makes the models smaller and
        keeps testbench points out of the data. Covergroups are still counted.
-   * - C++ ``-O1 -fno-inline -fno-tree-pta``
-     - Some testbenches expand their tasks into one coroutine of several
-       megabytes. On the largest (``rx_dispatch``) gcc took about 440 s of CPU
-       at plain ``-O1`` and about 310 s without inlining and points-to
-       analysis. The unit test runs take seconds, so the slower code costs
-       little there.
-   * - C++ ``-O2`` for the chain and network testbenches (``dv/top``,
-       ``dv/net``)
-     - Their runs take many CPU minutes. The one generated source over 8 MB,
-       the test coroutine, keeps the unit options (``large_files.mk``),
-       because it runs once per test and gcc is far slower on it at ``-O2``.
+   * - C++ ``-O0`` for cold code (``OPT_SLOW``) and for any file over 4 MB
+       (``large_files.mk``), ``-O1 -fno-inline -fno-tree-pta`` for the rest
+     - Verilator gathers every coverage point of the design into one set-up
+       function, which took gcc over 14 CPU minutes at ``-O1`` in the system
+       build and 18 s at ``-O0``. It also expands every task call of a
+       testbench's initial block into one coroutine, 160 MB of C++ in a
+       single function for ``bmca``. The coroutine runs once per test, and
+       the unit runs take seconds, so little optimization costs little there.
+       Note that ``--unroll-count 1`` cut that coroutine to 40 MB but changed
+       the outcome of ``formal_slots`` seed 2 (an assertion failed that passes
+       without it), so it is not used.
+   * - Verilator's runtime compiled once (``wc_cover_runtime.sv``)
+     - The runtime is the same for every unit build. Compiled once and copied
+       into each build folder, it saves about 25 CPU seconds a build.
 
 A run gets ``+verilator+seed+N`` for its seed and the test's plusargs. A run
 with ``randinit=MODULE`` also gets ``+verilator+rand+reset+2``. Note that
@@ -70,14 +82,18 @@ The same seed also gives a different state and a different ``$urandom``
 stream in the two tools, so a seed that passes in one can fail in the other.
 
 A run passes when it exits with 0 and its output holds ``TEST PASSED``. Only
-passing runs add coverage data. A testbench that does not build, and a run
-that fails or passes its time limit, are listed by name with the first error
-line, and ``make coverage`` then exits with 1 after the report. A run of a test
-named in ``dv/known_issues.list`` is listed as a known issue and does not fail
-the target, as in ``make test``. The limit is ``RUN_TIMEOUT`` (900 s of wall
-time) for the unit, formal and system testbenches and ``TOP_RUN_TIMEOUT``
-(7,200 s) for the chain and network testbenches. The report ends with the wall
-time and the CPU seconds of the whole flow, builds included.
+passing runs add coverage data. A run that fails or passes its time limit
+(``RUN_TIMEOUT``, 900 s of wall time) is listed by name with its first error
+line, unless ``dv/known_issues.list`` names the test.
+
+In CI the Verilator run of a test of these lists is its only run, unless
+Verilator does not check it in full. Verilator accepts the sequence operators
+``or``, ``within`` and ``[->N]`` in a property but does not check them, and
+``dv/coverage/simulator_runs.py`` looks for them in every source and include
+file of each test. Today no testbench or RTL file has one. A test that fails
+under Verilator alone is listed in ``dv/known_issues.list`` as
+``NAME@verilator``. ``make test-top`` runs both kinds in the simulator as
+well, so their assertions and checks stay in CI.
 
 What is counted
 ---------------
@@ -92,18 +108,30 @@ only toward lines.
 
 Continuous assignments have no line points in Verilator, and only their ``?:``
 arms are counted. A generate branch that no testbench elaborates has no points
-at all, so it can not lower the figures. The report therefore lists every file
+at all, so it cannot lower the figures. The report therefore lists every file
 of ``rtl/wc_gptp.f`` that no testbench compiles.
+
+The report gives the figures per file and per unit, where a unit is the
+files of one unit testbench's name (``wc_sync*.sv`` for ``sync``), and writes
+the missed lines and branch arms of each unit to ``missed/UNIT.txt`` in the
+coverage folder, one line each with the file, the line number, the kind of
+point and the source text.
 
 Cover points
 ------------
 
-The cover points are covergroups in ``wc_cover_points``, which the coverage
-builds bind into every ``wc_gptp``. They see only what a verifier may see: the
-top's ports, frames decoded from the GMII and XGMII pins, and registers as
-they are read back over AXI4-Lite. Every instance adds to the same bins, and
-the report takes the bins from the source, so a bin that no run reached is
-still listed with zero hits.
+The cover points are covergroups in ``wc_cover_points``, which is bound into
+every ``wc_gptp`` of a coverage build and of the simulator runs named by
+``COVER_POINT_RUNS`` in the Makefile. They see only what a verifier may see:
+the top's ports, frames decoded from the GMII and XGMII pins, and registers as
+they are read back over AXI4-Lite. Every instance adds to the same bins.
+
+The simulator writes no covergroup data, so each sample is also counted by
+its value in the module, and a ``final`` block prints a ``COVER_POINTS`` line
+and one ``COVER_POINT group value count`` line per value. The report maps the
+values to the bins of the source. A suite log without the ``COVER_POINTS``
+line, or with a line it cannot read, fails the step. The bins are taken from
+the source, so a bin that no run reached is still listed with zero hits.
 
 .. list-table::
    :header-rows: 1
@@ -126,7 +154,8 @@ still listed with zero hits.
      - A read of ``ROLE_D`` returns a role for a port and domain that differs
        from the previous read.
    * - ``discard_cg``
-     - the 29 discard reasons of ``wc_cnt_reason_e`` (codes 1 to 28 and 30)
+     - 26 discard reasons of ``wc_cnt_reason_e`` (codes 1 to 8, 10 to 17, 19
+       to 23, 25 to 28 and 30)
      - A read of ``LAST_DISCARD`` returns a reason other than none.
    * - ``reset_cg``
      - core, GMII receive, GMII transmit, XGMII receive, XGMII transmit
@@ -147,6 +176,10 @@ design did. The rollover bin places LocalClock within a few core cycles of
 the design's own count, so a residence that ends within about 10 ns of the
 second can be put in the wrong second.
 
+The suite logs are counted whether or not every case of the suite passed,
+because the bins record what was driven and seen at the pins. A failed case
+fails ``make test`` on its own.
+
 Exclusions
 ----------
 
@@ -163,235 +196,238 @@ Exclusions
      - Constant functions that only size or fill a ``localparam``
        (``wc_alu`` and ``wc_alu_mul``). They run at elaboration, never in
        simulation.
-   * - ``rtl/common/macro/*.sv``
-     - Simulation models of the PDK's RAM macros. The macros are hard blocks,
-       so this code is never taped out.
+   * - ``discard_cg`` bins ``busy``, ``dropped`` and ``fallback``
+       (``ignore_bins``)
+     - The interface specification (Counters) never writes these reasons to
+       ``LAST_DISCARD``. ``RSN_BUSY`` is a servo block event, and block
+       events leave ``LAST_DISCARD`` alone. Frames dropped by the MAC are not
+       counted (transmit specification, Counters), and fallbacks have counters
+       of their own (240 + p). A sample of one of them fails the target.
 
 The simulation-only regions are found from the preprocessor lines on every
-run, so they follow the RTL as it changes. The functions are named in the list
-with their reason, and the report fails when a listed function is gone. The
-report prints the number of points each exclusion removed.
-
-Speed of the chain testbench
-----------------------------
-
-A chain run simulates two instances, the grandmaster and 18 link partners with
-their own clock phases, and 38 cable directions. The simulator's profile
-(``--profile``) counts signal activity, not CPU time, and its binary has no
-symbols for ``perf``, so we read the line models for work done per byte or per
-idle cycle, profiled them with ``perf`` under Verilator in ``bfm_selftest``,
-and changed them as follows, after the AXI4-Lite master had been changed to
-drive its outputs from one process:
-
-- ``wc_phy_tx`` queued a symbol structure for every byte of every frame, 1,530
-  of them for each background frame, and popped one per byte time. It now
-  holds the frame on the line as one byte array and reads each symbol by its
-  position.
-- The XGMII monitors skip an idle word with one test instead of eight lane
-  checks.
-- A cable triggers its delay line's event only when the line waits on an
-  empty queue.
-- A link partner checks the FCS only of frames that can be gPTP, so the
-  background frames of the design's MACs are no longer run through the
-  bit-serial CRC at every partner.
-- The harness checks that nothing is accepted during a core reset from a
-  process that sleeps outside the reset, instead of at every core edge.
-- The MAC model writes its completion outputs only when they change.
-
-Two costs were kept on purpose. The clock models compute each edge from its
-index with real arithmetic, and the time precision is 1 fs, because both keep
-a ppm offset exact and free of accumulated rounding. A coarser step would move
-edges and timestamps that the tests measure. The MAC model's random
-``tready`` still draws once per core cycle, because a process that slept
-through idle cycles would shift the random stream of every later test phase.
-
-None of these changes a time, a value or a random draw that a test sees. The
-``e2e`` run (seed 1) draws the same offsets (24.21 and -31.12 ppm), reaches
-asCapable at 403.8 us and calibrates the model at 503.8 us as before, and ends
-with the time errors of the last full run (3.08 ns at A, 2.02 ns for B's hop
-alone). ``latency`` ends with the figures of the last full run (relay
-latencies of 0.80, 0.74, 0.34 and 0.27 us, time errors of 3.27 ns at A and
-2.79 ns for B's hop). ``bfm_selftest`` passes its 128 checks in both tools,
-with the same output as before under Verilator, and ``net_lock2_short`` passes
-(1,195 CPU s).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Before
-     - After
-   * - ``e2e`` in the simulator, 0 to 400 us (bring-up and asCapable), the
-       two trees run side by side
-     - 237.5 CPU s, 1.68 us per CPU second
-     - 237.4 CPU s, 1.68 us per CPU second
-   * - ``e2e`` in the simulator, whole run (1,530.1 us)
-     - not measured
-     - 625 CPU s, 2.45 us per CPU second
-   * - ``bfm_selftest`` under Verilator, coverage build (326 us), three
-       runs of each side by side
-     - 2.24 to 2.64 CPU s, about 135 us per CPU second
-     - 1.74 to 2.38 CPU s, about 156 us per CPU second
-   * - ``e2e`` under Verilator, coverage build
-     - 0.31 us per CPU second, before the AXI4-Lite change
-     - not measured
-
-The figures are CPU seconds of the simulation process on a machine whose load
-average stayed between 35 and 55 on 8 cores. The load moves them a lot: two
-runs of the same ``e2e`` tree reached the same point at 261 and 328 CPU
-seconds when run at different times. That is why the before and after runs
-above were made side by side.
-
-In the simulator the changes make no measurable difference to the chain, so
-the line models are not what limits it. The two instances of the design at
-450 MHz and the simulator's handling of the many clock phases take the time,
-and the testbench cannot remove either. Under Verilator the line models alone
-(``bfm_selftest``, which runs them around a stub of the design) run about 13%
-faster, and their profile is now led by Verilator's own scheduling: resuming
-processes that wait on triggers and computing the triggers of each time step
-take about 40% of the model's time. Every instance, partner and cable has its
-own clock phase, so almost every clock edge is a time step of its own, and
-these costs grow with the number of phases, which the tests need.
-
-We could not rebuild the chain under Verilator in the time we had, so its speed
-after the AXI4-Lite change and after these changes is not measured, and the
-claim that the chain's speed under Verilator is a testbench fault is neither
-shown nor ruled out. On the loaded machine, Verilator alone took 8 minutes of
-CPU and 23 minutes of wall time on the chain, before the C++ compilation.
-
-Continuous integration
-----------------------
-
-All of CI must stay under 10,000 CPU seconds, and ``make test`` alone took
-about 16,000 on the final tree, most of it in the chain and network runs. A
-chain run under Verilator is slower still, so the chain and network lists
-cannot join a coverage run in CI. The smaller form is ``make
-coverage-units``: the unit lists, the formal-simulation list and the system
-list, 26 builds and 343 runs, with the same 90% thresholds and the same cover
-points. The chain and network runs stay in ``make test`` under the simulator.
-Even this form does not fit. CI's other steps took 11,839 CPU seconds on the
-final design (lint, elaboration, proofs, mutants and ``make test``), and
-about 9,300 once four chain tests moved out of ``make test``, while the 26
-Verilator builds alone take several thousand more. So neither form runs
-in CI, and coverage is measured by ``make coverage`` and ``make
-coverage-units`` outside it.
-
-The system testbench compiles every file of ``rtl/wc_gptp.f``, so the smaller
-form counts the whole design. It can not hit the cover points that need the chain
-(the one-step lanes and fallbacks, the rollover in residence and the resets in
-mid-frame of the chain's reset tests), so it fails its target on them, as
-``make coverage`` does while one-step relay is not built.
-
-Only its system part has been measured. With the cover points bound in, the
-system list (one build, 27 runs, all passing under Verilator) took about 2,200
-CPU seconds, of which the build took about 1,420, on one job of the loaded
-machine. It reaches 75.4% of lines and 61.9% of branches and hits 14 of the 52
-cover point bins, so it fails its target. The unit and formal lists were not
-run together in that form, so the CPU seconds and the figure of the whole
-form are not measured. The last full run on an older design needed about 727 s
-of wall time on 8 cores for 23 builds, which suggests that its 26 builds
-alone take several thousand CPU seconds.
+run, so they follow the RTL as it changes. The other exclusions are named in
+``dv/coverage/exclusions.list`` with their reason: a function by its name, a
+single arm by text that must stand on exactly one line of its file
+(``arm:TEXT``, with ``~`` for a space). The report fails when an entry no
+longer matches, and prints the number of line and branch points each
+exclusion removed.
 
 Results
 -------
 
-The whole set of lists has not been run on the current design, so the target
-is not shown to be met, and on what was run it is missed. Before the cover
-points were added, the best figure was 80.0% of lines and 70.3% of branches,
-from the system list with the time I/O and domain clock unit lists.
-
-The latest figures come from ``run_coverage.sh`` with its options and the
-cover points bound in, on the system list (27 of 27 runs pass under Verilator)
-and on the 47 runs of the sync unit list, which all pass. The sync list's
-build was made by the same flow, and its runs were started one by one with the
-same arguments when the flow was stopped to save time. Their data were merged
-with ``verilator_coverage`` and reported by ``report.py``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Lists
-     - Lines
-     - Branches
-     - Cover point bins
-   * - ``dv/system/tests.list``
-     - 5248/6960 (75.4%)
-     - 1979/3198 (61.9%)
-     - 14 of 52
-   * - ``dv/system/tests.list``, ``dv/unit/sync/tests.list``
-     - 5703/6960 (81.9%)
-     - 2299/3198 (71.9%)
-     - 14 of 52
-
-Summed per unit over both lists:
+The figures below are from ``make coverage``'s flow (``make coverage-runs``,
+then ``report.py`` on the merged data) over every unit list, the
+formal-simulation list and the system list, 372 runs in 28 builds, on the
+design before the one-step enable and one-step mismatch changes. They were
+taken in parts on a loaded machine. The ``msg``, ``sync``, ``tio`` and
+``servo`` builds and the system build had the older C++ options. The other
+builds had the options above and also ``--unroll-count 1``, which was dropped
+afterwards (see the options table). 347 of the 353 runs passed and gave data.
+The ``servo`` list was started as well, but its runs had not ended after 11
+minutes (over 4.5 CPU minutes each) and are not in the figures, which is what
+the flow now measures. Six runs failed under Verilator. ``msg_order`` seeds 1
+and 2, ``msg_timers`` seed 1, ``msg_bmca_load`` seed 2 and ``pdelay_random``
+seed 2 fail under Verilator in builds without that option, pass in the
+simulator, and are listed as known issues. ``formal_slots`` seed 2 failed only
+in the build with ``--unroll-count 1``. The chain suites were not run with the cover points bound
+in, so the bins that only they reach show no hits here.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit (files)
+   * - Unit
      - Lines
      - Branches
-   * - ``rtl/common``
-     - 49/50 (98.0%)
-     - 25/26 (96.2%)
-   * - ``wc_alu*``
-     - 225/228 (98.7%)
-     - 93/97 (95.9%)
-   * - ``wc_bmca*``
-     - 561/796 (70.5%)
-     - 206/329 (62.6%)
-   * - ``wc_csr*``
-     - 436/457 (95.4%)
-     - 220/238 (92.4%)
-   * - ``wc_lclk``
+   * - ``alu``
+     - 227/228 (99.6%)
+     - 96/97 (99.0%)
+   * - ``bmca``
+     - 793/797 (99.5%)
+     - 323/331 (97.6%)
+   * - ``common``
+     - 67/84 (79.8%)
+     - 32/40 (80.0%)
+   * - ``csr``
+     - 442/458 (96.5%)
+     - 224/238 (94.1%)
+   * - ``gptp``
+     - 21/21 (100.0%)
+     - 2/2 (100.0%)
+   * - ``lclk``
      - 35/35 (100.0%)
      - 12/12 (100.0%)
-   * - ``wc_msg*``
-     - 1049/1218 (86.1%)
-     - 377/489 (77.1%)
-   * - ``wc_pdelay*``
-     - 799/863 (92.6%)
-     - 261/305 (85.6%)
-   * - ``wc_rx_dispatch*``
-     - 403/444 (90.8%)
-     - 179/218 (82.1%)
-   * - ``wc_servo*``
+   * - ``msg``
+     - 1434/1479 (97.0%)
+     - 541/580 (93.3%)
+   * - ``pdelay``
+     - 852/863 (98.7%)
+     - 292/305 (95.7%)
+   * - ``port_rx``
+     - 204/208 (98.1%)
+     - 83/91 (91.2%)
+   * - ``port_tx``
+     - 452/477 (94.8%)
+     - 179/188 (95.2%)
+   * - ``rx_dispatch``
+     - 436/444 (98.2%)
+     - 209/218 (95.9%)
+   * - ``servo``
      - 218/515 (42.3%)
      - 67/254 (26.4%)
-   * - ``wc_sync*``
-     - 990/1006 (98.4%)
-     - 493/514 (95.9%)
-   * - ``wc_tio*``
-     - 283/581 (48.7%)
-     - 129/393 (32.8%)
-   * - ``wc_vclk``
-     - 85/108 (78.7%)
-     - 32/44 (72.7%)
-   * - ``wc_port_rx*``
-     - 196/208 (94.2%)
-     - 74/91 (81.3%)
-   * - ``wc_port_tx*``
-     - 350/427 (82.0%)
-     - 129/186 (69.4%)
-   * - ``wc_gptp``
-     - 24/24 (100.0%)
-     - 2/2 (100.0%)
+   * - ``sync``
+     - 1069/1077 (99.3%)
+     - 554/569 (97.4%)
+   * - ``tio``
+     - 580/581 (99.8%)
+     - 384/393 (97.7%)
+   * - ``vclk``
+     - 106/108 (98.1%)
+     - 41/44 (93.2%)
+   * - Total
+     - 6936/7375 (94.0%)
+     - 3039/3362 (90.4%)
 
-Every unit below 90% has a unit list of its own that was not run in this
-measurement (time I/O and domain clock reached 99.8% and 98.1% of lines on
-their lists in an earlier run). The bins hit were eight of the twelve role
-changes, the FCS and message-type discard reasons, and a reset in mid-frame on
-all four port interfaces. The one-step lanes and fallbacks need one-step
-relay, which is not built. The rollover and the core reset in mid-frame are
-exercised only by the chain tests, and most discard reasons are never read
-back from ``LAST_DISCARD`` by any system test. The chain, network, formal and
-other unit lists were not run under Verilator on this design.
+
+The target is not met. Lines (94.0%) and branches (90.4%) are above 90%, but
+14 of the 49 cover point bins are hit: eight role changes, the FCS and
+message-type discard reasons, and a reset in mid-frame on each of the four
+port interfaces. The one-step lanes, the fallback causes, the rollover and the
+core reset in mid-frame need the chain suites' runs. Four role changes
+(master or slave to passive, passive to disabled or slave) and 24 discard
+reasons are never read back by a test.
+
+The simulator's side of the cover points was checked with a system run
+(``sys_roles``) with the cover points bound in. Its log held the
+``COVER_POINTS`` line and 15 samples of seven role changes, and the report
+mapped all of them to bins.
+
+No single arm is excluded yet. Arms that look unreachable, such as the
+``else`` of a guard on an index that an assertion holds in range, are listed in
+the missed-line files with everything else, and each needs its reason checked
+against the specification before it goes into ``exclusions.list``.
+
+Continuous integration
+----------------------
+
+CI runs the coverage step on every landing. The Verilator runs of the unit,
+formal-simulation and system tests are their CI runs, and the simulator runs
+only the chain and network lists and the ``servo`` list in CI (``make
+test-top``), with the tests that Verilator does not check in full. ``make test`` still runs every list in the
+simulator. The chain and network suites are the longest serial runs and set
+the end of CI, so they run at normal priority, and the proofs, the mutants and
+the coverage builds and runs go beside them under ``nice``. The coverage report
+comes last, because it reads the suites' logs.
+
+The step fails CI when it is broken: a build that fails, a run that fails or
+does not finish (unless the test is a listed known issue), a crash of the
+report, a line of the data or a log that it cannot read, or a missing section
+such as a suite log without its cover points. A missed target fails CI too,
+unless ``dv/known_issues.list`` has its ``coverage`` line. Either way the
+report prints every figure and every bin not hit. ``.ci/run`` reads the
+verdict and keeps that rule in a few plain lines.
+
+CI must stay under 10,000 CPU seconds and aims at half an hour on eight cores.
+
+The table gives the CPU seconds of each step. The chain and network runs,
+the proofs and the mutants have the figures of the last CI run of the tree
+before coverage joined it (32.7 minutes and 9,258 CPU seconds in a clean clone
+with an empty HOME). The coverage figures were measured here on a machine with
+a load average of 12 to 45 on eight cores, which an earlier measurement found
+to inflate CPU seconds by a fifth to a half, and on a tree that still had the older build options for some
+builds (marked). ``.ci/run`` has not been run end to end with coverage in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU seconds
+     - Wall time
+     - Basis
+   * - Package installs, ``make lint``, ``make elab``
+     - about 80
+     - 2 min
+     - last CI run (what remains of its total)
+   * - ``make formal``
+     - 702
+     - beside the suites
+     - last CI run
+   * - ``make mutants``
+     - about 1,000
+     - beside the suites
+     - last CI run. A row now tries the test that killed it last time
+       first, which saves the runs of the tests ahead of it in the list;
+       ``dv/mutants/kills.tsv`` is written by the first ``make mutants``
+       and is not yet in the tree, so no saving is measured
+   * - ``make test-top``
+     - about 6,400
+     - 32 min (``chain_suite``)
+     - ``make test`` of the last CI run (7,479) less its unit,
+       formal-simulation and system runs other than ``servo``. Those were not
+       measured in that run. A sample here gave 1 to 5 CPU seconds for a unit
+       run and 17 for a system run, about 1,100 for the 353 runs
+   * - ``make coverage-runs``, builds
+     - about 2,800
+     - beside the suites
+     - 954 measured for 22 builds and the runtime with the options above and
+       ``--unroll-count 1`` (``bmca`` 219, ``bmca_small`` 202, ``rx_dispatch``
+       72, the rest 4 to 45). Without that option gcc had spent over 14 CPU
+       minutes on the ``bmca`` coroutine alone at ``-O0`` when the build was
+       stopped, so the two ``bmca`` builds are taken at about 1,200. The other five were measured with the older
+       options (``msg`` 252, ``sync`` 191, ``tio`` 125, ``tio_small`` 115,
+       system about 1,450, of which over 870 went to one set-up function). The
+       four unit builds are taken at half, as the builds measured both ways
+       fell by a half or more, and the system build at 600
+   * - ``make coverage-runs``, runs
+     - 2,271
+     - beside the suites
+     - measured for the 353 runs. The system runs took 737, ``tio`` 640,
+       ``sync`` 401 and ``msg`` 186, every other list under 130. The
+       ``servo`` list stays in the simulator, because each ``servo_loop`` run
+       had taken over 4.5 CPU minutes under Verilator without ending
+   * - ``make coverage-report``
+     - under 30
+     - 1 min
+     - measured
+   * - Total
+     - about 13,300
+     - about 33 min
+     - estimate
+
+So CI with the coverage step does not fit its budget, and coverage stays a
+listed known issue for CI's time as well as for its target. The levers used
+so far are the C++ options and the shared runtime above (the system build's
+set-up function fell from over 14 CPU minutes to 18 s, the runtime is
+compiled once instead of in each of 28 builds at about 25 s, and the
+``port_tx``, ``fv_sync`` and ``fv_slots`` builds fell from 89, 81 and 62 to
+44, 45 and 13, measured with ``--unroll-count 1`` as well), the niced side work, and the Verilator runs standing in for
+the simulator's. The ``tio`` and
+system tests cost far more under Verilator than in the simulator (a
+``tio_basic`` run 30 CPU seconds against 5, a system run about 27 against 17),
+so the next step is to run their other seeds in the simulator only and keep
+one seed each under Verilator for coverage, and to try plain ``-O1`` for the
+models of those testbenches. The ``bmca`` testbench's coroutine should be
+made smaller at its source, since ``--unroll-count 1`` cannot be used. Moving two of the three ``e2e_randinit`` seeds
+out of CI would save about 1,250 more (625 a run, measured on an earlier
+design), which needs a reason in the README.
 
 Running
 -------
 
-``make coverage`` runs the whole flow. ``TESTS="name ..."`` and
-``TEST_LIST=file`` select tests as they do for ``make test``. Everything is
-written under ``build/coverage``: the report (``report.txt``), the merged data
-(``merged.dat``), annotated sources (``annotated/``), and a log per build and
-per run.
+``make coverage`` runs the whole flow, and needs the logs of the suite runs
+from ``make test`` (or ``make test-top``) in ``build/test``. ``make
+coverage-runs`` builds and runs only, and ``make coverage-report`` merges and
+reports what is there. ``TESTS="name ..."`` and ``TEST_LIST=file`` select
+tests as they do for ``make test``. Everything is written under
+``build/coverage``: the report (``report.txt``), the merged data
+(``merged.dat``), the missed lines of each unit (``missed/``), the verdict
+(``verdict``: met, missed or broken) and a log per build and per run.
+``make coverage`` exits with 1 when only a target is missed and with 2 when a
+build, a run or the report broke, but make reports both as a failure, so CI
+reads the verdict file.
+
+The chain and network testbenches are not run under Verilator. A chain build
+alone took 23 minutes of wall time on a loaded machine, and its run speed
+there was never measured on this design. The line models of the chain were
+made faster for Verilator earlier (``bfm_selftest`` runs about 13% faster
+under Verilator), and the profile of what is left is led by Verilator's own
+scheduling of the many clock phases that the tests need.

@@ -28,12 +28,17 @@ The testbench contains its own stimulus and checkers:
 * a peer-delay responder that answers each Pdelay_Req leaving a shim with a
   Pdelay_Resp and follow-up whose timestamps follow the testbench time, and
   sends a gPTP-capable Signaling message every 2^-12 s of its time in each
-  domain number a test gives it.
+  domain number a test gives it. A test can make it silent, answer twice or
+  leave out the follow-up;
+* an upstream master per port that sends a given Announce every 5 us;
+* MAC faults on request: completions marked dropped, a frame held back, a
+  Sync sent with another messageLength, and a fixed start lane on XGMII.
 
 Checks that run in every test:
 
-* the shim never changes ``txd`` or ``tx_en`` on GMII, nor a control lane on
-  XGMII, and raises ``tx_er`` or ``/E/`` only inside a frame;
+* the shim never changes ``tx_en`` on GMII nor a control lane on XGMII, and
+  raises ``tx_er`` or ``/E/`` only inside a frame. It changes no data byte
+  either, except on the ports where a test turns on one-step transmit;
 * a frame leaves marked bad only while its shim's reset allows it;
 * an offered stream beat stays valid and unchanged until ``tready``,
   ``tkeep`` is 0xFF before ``tlast`` and ``tuser`` is constant within a frame;
@@ -143,6 +148,115 @@ Tests
        cleared. ``IRQ_STATUS`` causes 1, 2, 10 and 11, W1C of one bit, and
        ``irq`` from ``IRQ_ENABLE``
      - Port roles, Interrupts
+   * - ``sys_discards``
+     - Domain 0 under external configuration with a slave port and a GMII and
+       an XGMII master port. Each rule of the receive dispatch is broken by
+       one frame (FCS, receive error, versionPTP, sdoId, messageType,
+       messageLength against the frame and against the minimum, path-trace
+       length, domain, own clockIdentity, a port that is down), then the
+       pairing cases: a Sync from a master port, a Follow_Up early, duplicated
+       and late, a replaced Sync, the Follow_Up timeout and the Sync receipt
+       timeout. A paired Sync reaches both master ports with its Follow_Up.
+       A gPTP frame from the MAC that the engine never built is a report with
+       no record. After each, ``LAST_DISCARD`` holds the port, messageType and
+       reason and the discard counter has moved by exactly one
+     - Receive dispatch: Validation order, Sync relay: Pairing, Timeouts,
+       Transmit side: Report matching, Counters
+   * - ``sys_pdelay_faults``
+     - A Pdelay_Resp and a Pdelay_Resp_Follow_Up that match nothing, a peer
+       that answers twice until the initiator stops and asCapable falls, a
+       silent peer, a peer without follow-up, a Pdelay_Req dropped by the MAC,
+       a link delay above ``MLD_THRESHOLD``, and the gPTP-capable receipt
+       timeout of a neighbor that never signals, each read back from
+       ``LAST_DISCARD``, the counters and ``IRQ_STATUS``
+     - Peer delay: Matching responses, asCapableAcrossDomains, Multiple
+       responses, Best master selection: Signaling and neighbor detection
+   * - ``sys_bmca``
+     - One port walks all twelve changes between the four roles under
+       external configuration. Under the BMCA, Announces with a path loop,
+       stepsRemoved 255, on a port that is not asCapable, and a Signaling
+       without the TLV are discarded. A better grandmaster behind two ports
+       makes one slave and one passive, Announce receipt timeouts and a still
+       better grandmaster move the roles on, and link down disables a port.
+       Master ports send Announce behind a slave port whose Announces
+       refresh the path, and as grandmaster
+     - Best master selection: Domain update, Announce receive, Info states,
+       Announce transmit
+   * - ``sys_bmca_burst``
+     - 48 Announces back to back on the XGMII port while priority writes keep
+       the BMCA unit busy with domain updates. Every frame is counted once,
+       as received or discarded, and a receive FIFO overflow, when one
+       occurs, shows in ``LAST_DISCARD`` and ``IRQ_STATUS``
+     - Receive dispatch: Drain, Counter events, Counters
+   * - ``sys_onestep``
+     - One-step relay from the slave port to a GMII and an XGMII master port,
+       leaving the XGMII port in lane 0 and lane 4, with its correction
+       against the residence at the pins, also across a second of LocalClock.
+       ``EGRESS_LATENCY`` of a one-step port keeps its value. A two-step
+       relay on one-step ports behind a MAC frame, a one-step Sync from the MAC with
+       no slot, which falls back, is counted at 240 + p and finds no record,
+       and a core reset with a one-step Sync held in both MACs, which then
+       leaves with the two-step fallback
+     - Sync relay: One-step transmit, Port units: Flags byte, Resets,
+       Egress latency of a one-step port
+   * - ``sys_onestep_mismatch``
+     - A one-step Sync that the MAC sends with messageLength 16 leaves marked
+       bad and is counted with ``RSN_ONESTEP_MISMATCH``
+     - Port units: Flags byte, Reports
+   * - ``sys_windows``
+     - Every field of the servo, domain clock and time I/O windows written
+       and read back, unused offsets, the strobe rule and an unaligned
+       address. A servo command read back as the anchor of its domain, with
+       ``STEP_COUNT``, the step counter, ``IRQ_STEP`` and ``LAST_DISCARD``
+       unchanged. An event dropped without a domain clock and one stamped in
+       domain time. A core reset with a window write in flight and a read in
+       the first cycle after it: the servo register file keeps its words and
+       every other window register is back at its reset value
+     - Unit register windows, Domain clocks: Registers, Time I/O: Registers,
+       Event capture
+
+The relay corrections of ``sys_discards`` and ``sys_onestep`` are checked
+against the residence measured at the pins within 400 ns of LocalClock. Both
+LocalClock and the peer run 7 or 14 times faster than the simulation, so one
+line cycle of the testbench's timestamp points is 50 to 120 ns of LocalClock.
+The check catches a missing residence, a sign error or a second lost at the
+rollover. The per-nanosecond accuracy of the correction is checked in the
+sync unit tests and the chain tests.
+
+Coverage of the system list
+---------------------------
+
+``TEST_LIST=dv/system/tests.list JOBS=2 make coverage`` measured the system
+list alone under Verilator, with the cover points bound in. 32 of its 33 runs
+passed (``sys_onestep_mismatch`` is a known issue), and the build and runs
+took 3,198 CPU seconds, of which the build took 2,224.
+
+.. list-table::
+   :header-rows: 1
+
+   * - System list
+     - Lines
+     - Branches
+     - Cover point bins
+   * - before the discard, fault, role, one-step and window tests
+     - 5248/6960 (75.4%)
+     - 1979/3198 (61.9%)
+     - 14 of 52
+   * - with them
+     - 6523/7298 (89.4%)
+     - 2713/3348 (81.0%)
+     - 47 of 52
+
+The bins still missing were ``busy``, ``dropped`` and ``fallback`` of
+``discard_cg``, which no unit counts as a discard that reaches
+``LAST_DISCARD``, ``onestep_mismatch``, whose count the design did not make
+yet, and ``rollover``. The rollover relay of ``sys_onestep`` was then changed
+so that the relayed Sync carries its received sequenceId, which the cover
+point needs to pair the two, and that change was not measured. In the
+simulator the seven system tests added here took 132 CPU seconds in ``make
+test`` on a machine with a load average near 40, between 4
+(``sys_windows``) and 38 (``sys_pdelay_faults``) each. The load moves these
+figures by up to half.
 
 Building in Verilator
 ---------------------
