@@ -554,9 +554,26 @@ module wc_sync_job
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= JS_IDLE;
-      got   <= '0;
+      state    <= JS_IDLE;
+      got      <= '0;
+      kind     <= JOB_INGRESS;
+      port     <= '0;
+      domain   <= '0;
+      gen      <= '0;
+      one_step <= 1'b0;
+      origin   <= 1'b0;
     end else begin
+      // The job's control fields are reset: other units decode them from
+      // every job slot, started or not, and must never see them unknown
+      if (start_valid) begin
+        kind     <= start.kind;
+        port     <= start.port;
+        domain   <= start.domain;
+        gen      <= start.gen;
+        one_step <= start.one_step;
+        origin   <= start.origin;
+      end
+
       if (start_valid) begin
         unique case (start.kind)
           JOB_INGRESS: state <= start.origin ? JS_INGRESS_WRITE : JS_CONV;
@@ -576,16 +593,10 @@ module wc_sync_job
     end
   end
 
-  // Job fields and operands, no reset
+  // Job operands, no reset: read only while the job is busy
   always_ff @(posedge clk) begin
     if (start_valid) begin
-      kind                       <= start.kind;
-      port                       <= start.port;
-      domain                     <= start.domain;
-      gen                        <= start.gen;
       sequence_id                <= start.sequence_id;
-      one_step                   <= start.one_step;
-      origin                     <= start.origin;
       value                      <= {{(VALUE_W - $bits(wc_raw_ts_t)) {1'b0}}, start.raw_ts};
       value[OS_REF_LSB+:COUNT_W] <= start.raw_ts.count + COUNT_W'(1 << ONESTEP_LEAD_LOG);
     end else begin
