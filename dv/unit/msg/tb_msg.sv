@@ -1519,15 +1519,17 @@ module tb_msg;
     wait_cycles(60);
     ready_pct[p] = 100;
     drain();
-    // Sync 1 and Sync 2 were in the slots, then Follow_Up, Pdelay_Resp, Pdelay_Req
+    // Sync 1 and Sync 2 were in the slots, then Follow_Up, Pdelay_Resp, Pdelay_Req.
+    // Each entry is cast to int, because Verilator reads an inner concatenation
+    // as several queue elements.
     begin
       int want[$];
       want = {
-        {3'(TXK_SYNC), 2'b00, 2'd1},
-        {3'(TXK_SYNC), 2'b00, 2'd2},
-        {3'(TXK_FOLLOW_UP), 2'b00, 2'd0},
-        {3'(TXK_PDELAY_RESP), 2'b00, 2'd0},
-        {3'(TXK_PDELAY_REQ), 2'b00, 2'd0}
+        int'({3'(TXK_SYNC), 2'b00, 2'd1}),
+        int'({3'(TXK_SYNC), 2'b00, 2'd2}),
+        int'({3'(TXK_FOLLOW_UP), 2'b00, 2'd0}),
+        int'({3'(TXK_PDELAY_RESP), 2'b00, 2'd0}),
+        int'({3'(TXK_PDELAY_REQ), 2'b00, 2'd0})
       };
       if (order_log[p] != want) begin
         string s;
@@ -1887,7 +1889,7 @@ module tb_msg;
           (at < 750_000_000 - tolerance || at > 750_000_000 + tolerance))
         fail($sformatf("Sync receipt timeout after %0d ns", at));
       if (tmr_log[i].evt.kind == TMR_ANNOUNCE_RX_TIMEOUT &&
-          (at < 3_000_000_000 - tolerance || at > 3_000_000_000 + tolerance))
+          (at < 64'sd3_000_000_000 - tolerance || at > 64'sd3_000_000_000 + tolerance))
         fail($sformatf("announce receipt timeout after %0d ns", at));
     end
     // a port that goes down stops its timers
@@ -3158,10 +3160,12 @@ module tb_msg;
     bit stop;
     int sent;
     int loaded_offers;
+    int held;
     longint waits[$];
     stop = 0;
     sent = 0;
     loaded_offers = 0;
+    held = 0;
     load_gm_fields();
     for (int p = 0; p < NP; p++) begin
       ready_pct[p] = 100;
@@ -3196,10 +3200,20 @@ module tb_msg;
           longint offered;
           wc_tx_kind_e k;
           int p;
+          int tries;
           k = $urandom_range(1) ? TXK_ANNOUNCE : TXK_SIGNALING;
           p = $urandom_range(NP - 1);
-          while (!bmca_tx_room[p]) @(negedge clk);
-          // the load is full when flags wait on other ports at the offer
+          // The load is full when flags wait on other ports at the offer. The Sync and
+          // Pdelay threads leave every flag served now and then, so we hold the offer
+          // for up to 200 cycles until some flag waits again. The flags are read at the
+          // falling edge, where they are settled in every simulator.
+          @(negedge clk);
+          tries = 0;
+          while (!bmca_tx_room[p] || (dut.u_pending.candidate == '0 && tries < 200)) begin
+            if (bmca_tx_room[p]) held++;
+            @(negedge clk);
+            tries++;
+          end
           if (dut.u_pending.candidate != '0) loaded_offers++;
           offered = cyc + 1;
           bmca_request(k, p, $urandom_range(ND - 1), 16'(i), random_announce(), 1);
@@ -3213,8 +3227,8 @@ module tb_msg;
     drain(40000);
     bmca_wait_worst = 0;
     foreach (waits[i]) if (waits[i] > bmca_wait_worst) bmca_wait_worst = int'(waits[i]);
-    $display("Announce and Signaling under flag load: %0d requests, %0d offered with flags waiting, longest wait %0d cycles",
-             sent, loaded_offers, bmca_wait_worst);
+    $display("Announce and Signaling under flag load: %0d requests, %0d offered with flags waiting, %0d cycles held for load, longest wait %0d cycles",
+             sent, loaded_offers, held, bmca_wait_worst);
     if (loaded_offers < sent * 3 / 4)
       fail($sformatf("only %0d of %0d offers met waiting flags", loaded_offers, sent));
     // offer to built: one flag job ahead at most, then its own build
