@@ -511,8 +511,15 @@ module tb_pdelay;
       end
       rx_valid <= 1'b0;
     end else if (!rx_valid && rx_items.size() > 0 && rx_items[0].due <= cycle) begin
-      rx_valid <= 1'b1;
-      rx <= rx_items[0].msg;
+      // A frame that was on the link when it went down is lost once the link is up
+      // again. While the port is still down it is offered, and must be ignored.
+      if (port_up[rx_items[0].msg.port] &&
+          rx_items[0].down_epoch != down_epoch[rx_items[0].msg.port]) begin
+        void'(rx_items.pop_front());
+      end else begin
+        rx_valid <= 1'b1;
+        rx <= rx_items[0].msg;
+      end
     end
 
     if (rpt_valid && rpt_ready) begin
