@@ -117,6 +117,12 @@ module tb_fv_slot;
           else inserted++;
         end
       end else begin
+        // A load on offer when a reset starts is withdrawn as at link down. Under a
+        // transmit reset alone the core is up and must clear the slot with it.
+        if (rst_n && slot_valid[m]) begin
+          slot_clear[m] <= 1'b1;
+          hold[m] = 32;
+        end
         slot_valid[m] <= 1'b0;
       end
     end
