@@ -153,9 +153,9 @@ wait on the ports. That is three builder jobs of at most seven steps, its own
 five-step build, up to four cycles of RAM arbitration at each of three job
 starts, and the sequenceId reads of two one-step loads. Under full flag
 load (Syncs of four domains to all ten ports back to back, Pdelay_Resp on
-every port, flags waiting at 51 and 52 of the 60 offers) the
-``msg_bmca_load`` unit test (``make test``, seeds 1 and 2) measured at most 26
-cycles from offer to ``bmca_tx_ready``. Before this turn the request waited for a cycle
+every port, and each offer held until a flag waits, which met flags at all
+60 offers) the ``msg_bmca_load`` unit test (``make test``, seeds 1 and 2)
+measured at most 25 cycles from offer to ``bmca_tx_ready``. Before this turn the request waited for a cycle
 with no flag on any port, which steady flag traffic never gives.
 
 Frames

@@ -507,6 +507,48 @@ edge at time 0, before any reset, so every testbench clock now starts low with
 no event. The nodes wait on events of the line models instead of on queue
 sizes.
 
+Five tests failed under Verilator alone and passed in the simulator. Each was
+traced to its testbench, and none to the design. Note that the two simulators
+draw different random streams from one seed, so a seed does not give the same
+stimulus in both, and a testbench hole can show in one of them only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - Cause
+     - Change
+   * - ``msg_order`` (1, 2)
+     - Verilator reads a concatenation inside a queue literal as several
+       elements, so the expected order had nine entries instead of five.
+     - Each entry is cast to ``int``.
+   * - ``msg_timers`` (1)
+     - Verilator sign-extends the unsized literal 3,000,000,000 in a 64-bit
+       comparison, so the window for the announce receipt timeout lay below
+       zero.
+     - The literal is sized.
+   * - ``msg_bmca_load`` (2)
+     - The Sync and Pdelay threads leave every flag served now and then, so
+       the offers that met waiting flags went from 41 to 53 of 60 with the
+       build (the floor is 45). The simulator's stream met 48.
+     - An offer is held for up to 200 cycles until a flag waits, and the flags
+       are read at the falling edge.
+   * - ``pdelay_random`` (2)
+     - A Pdelay_Req queued before port 1 went down reached the design after
+       the port came up again, and the design answered it, as the peer delay
+       specification (Responder) requires.
+     - A frame queued before its link went down is dropped once the link is up.
+   * - ``formal_slot`` (2)
+     - At a transmit reset alone the driver withdrew a waiting load without
+       the clear that ``a_withdraw_clear`` assumes.
+     - The withdrawal comes with a clear, as at link down.
+
+With these changes the 96 runs of the message, peer delay and
+formal-simulation lists pass under Verilator and in the simulator. They were
+run by ``dv/coverage/run_coverage.sh runs`` (the step of ``make
+coverage-runs``) and by ``dv/run_tests.sh`` (the runner of ``make test``), each
+with ``TEST_LIST`` set to those three lists. The other lists were not rerun.
+
 Running
 -------
 

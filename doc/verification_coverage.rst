@@ -227,8 +227,9 @@ The ``servo`` list was started as well, but its runs had not ended after 11
 minutes (over 4.5 CPU minutes each) and are not in the figures, which is what
 the flow now measures. Six runs failed under Verilator. ``msg_order`` seeds 1
 and 2, ``msg_timers`` seed 1, ``msg_bmca_load`` seed 2 and ``pdelay_random``
-seed 2 fail under Verilator in builds without that option, pass in the
-simulator, and are listed as known issues. ``formal_slots`` seed 2 failed only
+seed 2 fail under Verilator in builds without that option and pass in the
+simulator. They were traced to their testbenches and fixed afterwards (see the
+verification page, Coverage). ``formal_slots`` seed 2 failed only
 in the build with ``--unroll-count 1``. The chain suites were not run with the cover points bound
 in, so the bins that only they reach show no hits here.
 

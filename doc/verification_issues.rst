@@ -79,12 +79,6 @@ Open items that are not test failures
   HOME, against 10,000 CPU seconds and half an hour. ``make test-top`` took
   4,430 (``chain_suite`` 2,587 of them, its 30 minutes setting the end), the
   coverage builds and runs 4,214, the mutants 1,089 and the proofs 1,083.
-- In that run the coverage step first stopped on ``formal_slot`` seed 2, which
-  fails under Verilator only (assertion ``a_withdraw_clear`` of the slot
-  harness) and passes in the simulator. It is listed, CI runs it in the
-  simulator as well, and the report step run again on the same data gave the
-  verdict met. The cause is not traced.
-
 - The egress latency is added to the shared one-step correction unscaled by
   the rate ratio. The error is the latency times the rate offset (20 ps for
   100 ns at 200 ppm; the unit test saw 0.57 ns with 600 ns at about

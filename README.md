@@ -156,15 +156,10 @@ are listed in `dv/known_issues.list`.
   Pdelay_Resp while relaying four domains' Syncs to that port.
 - `gate_chain`: the netlist chain test fails on the netlist that keeps module
   ports, which is the one laid out, so `make pnr` fails.
-- Four unit tests are listed as failing under Verilator only (`msg_order`,
-  `msg_timers`, `msg_bmca_load`, `pdelay_random`; `msg_bmca_load` passed there
-  in the last CI run), so CI runs them in the simulator too.
 - The one-step long forms other than `onestep_enable_writes_long` and
   `onestep_fallback_load_long`, the long network forms and the single chain
   runs of `make test-long` were not rerun on this design.
 - CI takes 10,877 CPU seconds against its budget of 10,000.
-- `formal_slot` seed 2 fails under Verilator only (an assertion of the slot
-  harness), so CI runs it in the simulator too.
 - The egress latency is added to the one-step correction unscaled by the
   rate ratio (0.57 ns at 600 ns and 1,100 ppm in the unit test).
 - The formal fallback property of an unloaded slot is bounded (depth 37).
