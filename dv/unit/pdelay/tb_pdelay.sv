@@ -250,6 +250,7 @@ module tb_pdelay;
   typedef struct {
     longint due;
     longint order;
+    longint hold;
     wc_rx_msg_t msg;
     big_t stamp;
     int down_epoch;
@@ -274,6 +275,7 @@ module tb_pdelay;
     int at;
     item.due = due;
     item.order = order_count++;
+    item.hold = 0;
     item.msg = msg;
     item.stamp = stamp;
     item.down_epoch = down_epoch[msg.port];
@@ -494,13 +496,38 @@ module tb_pdelay;
     end
   endtask
 
-  // Receive and report drivers
+  // Receive and report drivers. Like wc_rx_dispatch, the receive driver may
+  // withdraw an offer after four cycles without ready and offer it again later,
+  // with messages of other ports allowed to pass it meanwhile.
+  int pct_withdraw = 0;
+  int withdrawals = 0;
+  longint offer_order;
+  int offer_age;
+
+  function automatic int offered_index();
+    for (int i = 0; i < rx_items.size(); i++) if (rx_items[i].order == offer_order) return i;
+    return -1;
+  endfunction
+
+  function automatic int next_offer();
+    bit [NP-1:0] blocked;
+    blocked = '0;
+    for (int i = 0; i < rx_items.size(); i++) begin
+      int p;
+      p = rx_items[i].msg.port;
+      if (rx_items[i].due > cycle) break;
+      if (!blocked[p] && rx_items[i].hold <= cycle) return i;
+      blocked[p] = 1'b1;
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     if (rx_valid && rx_ready) begin
       rx_item_t item;
       int p;
-      item = rx_items[0];
-      void'(rx_items.pop_front());
+      item = rx_items[offered_index()];
+      rx_items.delete(offered_index());
       p = item.msg.port;
       if (port_up[p]) begin
         case (item.msg.msg_type)
@@ -510,9 +537,17 @@ module tb_pdelay;
         endcase
       end
       rx_valid <= 1'b0;
-    end else if (!rx_valid && rx_items.size() > 0 && rx_items[0].due <= cycle) begin
+    end else if (rx_valid && pct_withdraw != 0 && offer_age >= 4 && chance(pct_withdraw)) begin
+      rx_items[offered_index()].hold = cycle + $urandom_range(1, 64);
+      withdrawals++;
+      rx_valid <= 1'b0;
+    end else if (rx_valid) begin
+      offer_age++;
+    end else if (next_offer() >= 0) begin
+      offer_order = rx_items[next_offer()].order;
+      offer_age   = 1;
       rx_valid <= 1'b1;
-      rx <= rx_items[0].msg;
+      rx <= rx_items[next_offer()].msg;
     end
 
     if (rpt_valid && rpt_ready) begin
@@ -1193,6 +1228,33 @@ module tb_pdelay;
     end
   endtask
 
+  // Offers withdrawn after four or more cycles without ready, as the receive
+  // dispatch may do, while requests and responses of every port are in flight
+  // and the MAC is slow to take requests. Every Pdelay_Req gets one Pdelay_Resp
+  // and one follow-up, and a response taken after a withdrawal counts once.
+  task automatic run_withdraw();
+    pct_withdraw = 25;
+    tx_ready_pct = 20;
+    for (int round = 0; round < 10; round++) begin
+      for (int p = 0; p < NP; p++) send_request_to_dut(p, cycle + 20 + 3 * p);
+      interval(round >= 3);
+      for (int p = 0; p < NP; p++) begin
+        if (!answer[p].resp_seen || answer[p].fup_seen != answer[p].fup_expected) begin
+          $error("port %0d round %0d: resp %0b fup %0b/%0b", p, round, answer[p].resp_seen,
+                 answer[p].fup_seen, answer[p].fup_expected);
+          errors++;
+        end
+        answer[p].active = 1'b0;
+      end
+    end
+    pct_withdraw = 0;
+    tx_ready_pct = 60;
+    if (withdrawals < 50) begin
+      $error("only %0d offers withdrawn", withdrawals);
+      errors++;
+    end
+  endtask
+
   task automatic run_random();
     pct_silent = 5;
     pct_lose_fup = 5;
@@ -1241,6 +1303,7 @@ module tb_pdelay;
       "overlap": run_overlap();
       "random": run_random();
       "restart": run_restart();
+      "withdraw": run_withdraw();
       default: begin
         $error("unknown scenario %s", scenario);
         errors++;
@@ -1248,8 +1311,9 @@ module tb_pdelay;
     endcase
 
     finish_checks();
-    $display("scenario %s: %0d checks, %0d responder exchanges, %0d ALU operations", scenario,
-             checks_done, answers_checked, alu_ops);
+    $display(
+        "scenario %s: %0d checks, %0d responder exchanges, %0d ALU operations, %0d withdrawals",
+        scenario, checks_done, answers_checked, alu_ops, withdrawals);
     begin
       int lost;
       int multiple;
