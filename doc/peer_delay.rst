@@ -33,6 +33,17 @@ burst of messages on all ports is absorbed by the held input of
 The RAM has one port. ALU results are written first, then lookups read, then
 the sequencer runs. A job step that needs the RAM waits for a free cycle.
 
+A received message stays on ``rx`` while its job runs, and the job reads it
+there. The receive dispatch can withdraw an offer that has waited four cycles
+(Receive dispatch, Offer, withdrawal and order), and a job can easily wait that
+long for the RAM or the transmit register. So a job takes its message (raises
+``rx_ready``) in the step whose effects must not happen twice. The steps
+before it only read the RAM or write words that nothing uses until the message
+has been taken, and a second run writes them again. When ``rx_valid`` falls before that step, the job ends at once
+without effect, and the message runs as a new job when it is offered again. For
+example, a Pdelay_Req is taken in the step that asks for its Pdelay_Resp, so it
+is answered once however often it is offered.
+
 Stored times keep the low 17 bits of the seconds. Every difference we take is
 between two times of the same clock less than 2^15 s apart. When the two
 operands straddle a wrap of the stored seconds (one in the top quarter of the
@@ -231,6 +242,10 @@ report of Pdelay_Resp 8 brings its Pdelay_Resp_Follow_Up. When the second
 request repeats sequenceId 7, the two reports cannot be told apart. The first
 one then answers the second request with its t3, and the later one is ignored.
 
+The request is taken in the cycle its Pdelay_Resp is asked for, in which its
+requestingPortIdentity port number and sequenceId are also stored. The next
+step stores the requester's clockIdentity from the held Pdelay_Resp body.
+
 The transmit request register is shared by both sides. While a responder
 message waits for its conversion, the register is reserved and other requests
 wait.
@@ -380,6 +395,11 @@ starts from random initial state in the design.
      - a requester that starts its sequenceIds over, as after its own reset,
        so requests repeat the sequenceIds of requests already answered. Each
        gets exactly one Pdelay_Resp and one follow-up
+   * - ``pdelay_withdraw``
+     - offers withdrawn after four or more cycles without ready and offered
+       again up to 64 cycles later, with other ports' messages passing them,
+       while every port answers requests and measures its link. Each request
+       gets one Pdelay_Resp and one follow-up, and no response counts twice
 
-All ten tests pass on their seeds (two to four each). Synthesized alone, the
+All eleven tests pass on their seeds (two to four each). Synthesized alone, the
 unit has 733 flip-flops of its allocation of 800.

@@ -158,6 +158,7 @@ module wc_pdelay
   step_cmd_t cmd;
   effects_t fx;
   logic live;
+  logic offer_lost;
   logic fire;
 
   // ALU channel
@@ -321,6 +322,7 @@ module wc_pdelay
       .ram_rdata(ram_rdata),
       .alu_start_ok(alu_start_ok),
       .tx_free(tx_free),
+      .held_requester_clock(txr_body.requesting_port_id.clock_identity),
       .cmd(msg_cmd)
   );
 
@@ -334,15 +336,19 @@ module wc_pdelay
       .cmd(calc_cmd)
   );
 
-  // A job whose port went down ends at once and only takes its input
+  // A job whose port went down ends at once and only takes its input. A job
+  // whose message offer was withdrawn before it took the message also ends at
+  // once, without effect, because the receive dispatch offers that message
+  // again later and the job then runs afresh.
   always_comb begin
     live = (job_op == OP_INIT) || (!job_killed && !j_fall && j_up);
-    cmd  = (job_op >= OP_C_START) ? calc_cmd : msg_cmd;
-    if (job_op != OP_IDLE && !live) begin
+    cmd = (job_op >= OP_C_START) ? calc_cmd : msg_cmd;
+    offer_lost = cmd.needs_offer && !rx_valid;
+    if (job_op != OP_IDLE && (!live || offer_lost)) begin
       cmd = '0;
       cmd.gate = 1'b1;
       cmd.fx.finish = 1'b1;
-      cmd.fx.consume_rx = job_op inside {OP_RX_REQ, OP_RX_RESP, OP_RX_FUP, OP_RX_DISCARD};
+      cmd.fx.consume_rx = msg_cmd.needs_offer && rx_valid;
       cmd.fx.consume_rpt = job_op inside {OP_RPT_REQ, OP_RPT_RESP, OP_RPT_DISCARD};
     end
     seq_gate = job_op != OP_IDLE && cmd.gate;
@@ -540,6 +546,21 @@ module wc_pdelay
 
   a_cnt_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_push |-> cnt_space);
+
+  // Every Pdelay_Req taken on a port that is up is answered in the cycle it is
+  // taken, and a Pdelay_Resp is asked for in no other cycle
+  a_rx_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_ready |-> rx_valid);
+
+  a_resp_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fx.tx_load && fx.tx_kind == TXK_PDELAY_RESP |->
+      rx_valid && rx_ready && rx.msg_type == MSG_PDELAY_REQ);
+
+  a_request_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_valid && rx_ready && job_op == OP_RX_REQ && live |->
+      fx.tx_load && fx.tx_kind == TXK_PDELAY_RESP);
 
   a_resp_has_reservation :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -19,6 +19,7 @@ module wc_pdelay_msg_step
     input logic [RAM_W-1:0] ram_rdata,
     input logic alu_start_ok,
     input logic tx_free,
+    input logic [63:0] held_requester_clock,
     output step_cmd_t cmd
 );
 
@@ -219,10 +220,22 @@ module wc_pdelay_msg_step
         end
       end
 
+      // The request is taken in the step that answers it, because the receive
+      // dispatch may withdraw its offer before then. The requester's
+      // clockIdentity is written afterwards from the held Pdelay_Resp body.
       OP_RX_REQ: begin
         case (job.step)
           0: begin
+            request_word_t request_next;
+            request_next = '0;
+            request_next.requester_port = rx.source_port_id.port_number;
+            request_next.sequence_id = rx.sequence_id;
+            cmd.needs_offer = 1'b1;
             cmd.gate = alu_start_ok && tx_free;
+            cmd.ram_en = 1'b1;
+            cmd.ram_we = 1'b1;
+            cmd.ram_word = W_RQ_PN;
+            cmd.ram_wdata = request_next;
             cmd.fx.alu_load = 1'b1;
             cmd.fx.alu_op = ALU_CONV;
             cmd.fx.a_kind = AK_ZERO;
@@ -235,31 +248,22 @@ module wc_pdelay_msg_step
             cmd.fx.tx_kind = TXK_PDELAY_RESP;
             cmd.fx.tx_body.requesting_port_id = rx.source_port_id;
             cmd.fx.tx_body.sequence_id = rx.sequence_id;
+            cmd.fx.set_waiting = 1'b1;
+            cmd.fx.new_waiting = 1'b1;
+            cmd.fx.consume_rx = 1'b1;
           end
-          1: begin
+          default: begin
             cmd.ram_en = 1'b1;
             cmd.ram_we = 1'b1;
             cmd.ram_word = W_RQ_CLK;
-            cmd.ram_wdata = rx.source_port_id.clock_identity;
-          end
-          default: begin
-            request_word_t request_next;
-            request_next = '0;
-            request_next.requester_port = rx.source_port_id.port_number;
-            request_next.sequence_id = rx.sequence_id;
-            cmd.ram_en = 1'b1;
-            cmd.ram_we = 1'b1;
-            cmd.ram_word = W_RQ_PN;
-            cmd.ram_wdata = request_next;
-            cmd.fx.set_waiting = 1'b1;
-            cmd.fx.new_waiting = 1'b1;
+            cmd.ram_wdata = held_requester_clock;
             cmd.fx.finish = 1'b1;
-            cmd.fx.consume_rx = 1'b1;
           end
         endcase
       end
 
       OP_RX_RESP: begin
+        cmd.needs_offer = 1'b1;
         case (job.step)
           0: begin
             cmd.ram_en   = 1'b1;
@@ -322,6 +326,7 @@ module wc_pdelay_msg_step
       end
 
       OP_RX_FUP: begin
+        cmd.needs_offer = 1'b1;
         case (job.step)
           0: begin
             cmd.ram_en   = 1'b1;
@@ -355,6 +360,7 @@ module wc_pdelay_msg_step
       end
 
       OP_RX_DISCARD: begin
+        cmd.needs_offer = 1'b1;
         cmd.fx.finish = 1'b1;
         cmd.fx.consume_rx = 1'b1;
       end

@@ -190,6 +190,7 @@ package wc_pdelay_pkg;
 
   typedef struct packed {
     logic gate;
+    logic needs_offer;
     logic ram_en;
     logic ram_we;
     word_e ram_word;
