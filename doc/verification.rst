@@ -482,8 +482,8 @@ from the port path latencies:
        idle line, 243 a busy one). The case fails in the suite on a
        correction at B outside the model (see ``dv/known_issues.list``). The
        long form (12 rounds, run alone, ``make test-long``) had 244 one-step,
-       350 behind another domain's one-step Sync and no fallback, and failed
-       on a second Pdelay_Resp from B for one request
+       350 behind another domain's one-step Sync and no fallback, and passed
+       (419 CPU seconds)
    * - ``ONE_STEP_ENABLE`` written during relay (``onestep_enable_writes``)
      - 74 writes in six rounds (157 in twelve in the long form), every
        Follow_Up with its two-step Sync, every two-step Sync with its

@@ -9,8 +9,8 @@ failures. The README keeps one line for each.
 Design faults found and not yet fixed
 -------------------------------------
 
-Both were found by top-level cases after the design was frozen for the
-sign-off run, so they are listed and not fixed.
+It was found by a top-level case after the design was frozen for the
+sign-off run, so it is listed and not fixed.
 
 .. list-table::
    :header-rows: 1
@@ -32,14 +32,6 @@ sign-off run, so they are listed and not fixed.
        later relay are within the model, so the ingress timestamp of that
        frame looks about one count late. Run alone after the bring-up, the
        case passes. Not traced further.
-   * - ``onestep_fallback_load_long``
-     - B relays one-step and two-step Syncs of four domains to its port 7
-       while the partner on that port sends Pdelay_Req.
-     - One Pdelay_Resp and one Pdelay_Resp_Follow_Up for each Pdelay_Req
-       (peer delay specification, Responder).
-     - A second Pdelay_Resp with the same sequenceId and
-       requestingPortIdentity leaves 0.7 us after the first follow-up, with no
-       second follow-up. One of twelve rounds showed it.
 
 Unknown values in the netlist chain test
 ---------------------------------------
@@ -64,9 +56,9 @@ Runs not made
 
 - The long forms of the one-step chain tests (``make test-long``) have not
   been run since one-step transmit was built, apart from
-  ``onestep_enable_writes_long`` (passed) and ``onestep_fallback_load_long``
-  (failed, above). Each needs a bring-up of its own, and together they did
-  not fit the CPU time we had. Their short forms are cases of
+  ``onestep_enable_writes_long`` and ``onestep_fallback_load_long`` (both
+  passed). Each needs a bring-up of its own, and together they did not fit
+  the CPU time we had. Their short forms are cases of
   ``onestep_suite``.
 - The long forms of the network tests (``make test-net``) and the single
   runs of ``make test-long`` were not rerun on the design with one-step

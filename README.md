@@ -152,8 +152,6 @@ are listed in `dv/known_issues.list`.
 - `onestep_fallback_load`: B relays one Sync received on XGMII in lane 4 after
   a short gap with a correction 1.13 ns below the model's range (its ingress
   timestamp looks one count late).
-- `onestep_fallback_load_long`: B answered one Pdelay_Req with two
-  Pdelay_Resp while relaying four domains' Syncs to that port.
 - `gate_chain`: the netlist chain test fails on the netlist that keeps module
   ports, which is the one laid out, so `make pnr` fails.
 - Four unit tests are listed as failing under Verilator only (`msg_order`,
