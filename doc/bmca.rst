@@ -279,6 +279,15 @@ vector, which is ``R[p]`` when the info is received and ``M[p]`` otherwise.
      - otherwise
      - none
 
+A discarded Announce, and every Announce in a domain under external port
+configuration, is taken in the cycle it is looked at. Any other Announce is
+read against the stored vectors for two or three cycles and then taken in the
+cycle whose outcome acts (store, timer restart, update, path refresh). Dispatch
+may withdraw the offer meanwhile (Receive dispatch, Offer, withdrawal and
+order). The steps before only read the vector RAM, so the decision then ends
+without effect and the Announce is decided afresh when it is offered again.
+A Signaling is likewise taken in the cycle its flags and timer are updated.
+
 The Announce receipt timeout is ``TMR_ANNOUNCE_RX_TIMEOUT`` of the port and
 domain in ``wc_msg``, ``regs.announce_receipt_timeout`` announce intervals.
 When it fires on a port with received info, the info becomes aged, a discard
@@ -503,8 +512,8 @@ Verification
 The unit testbench (``dv/unit/bmca``) holds a model of this page written
 from the standard's rules: the vectors, the comparison, the selection and role
 assignment, the info states, the path-trace refresh rule and the neighbor
-flags. It drives Announce and Signaling offers as dispatch does (one of them
-withdrawn in mid-decision), the drain's path-trace stream, timer events,
+flags. It drives Announce and Signaling offers as dispatch does (some of them
+withdrawn and offered again), the drain's path-trace stream, timer events,
 ``sync_timeout`` and register changes, throttles ``cnt_ready``,
 ``tmr_set_ready`` and ``tx_ready`` at random, and after each step lets the unit
 settle and compares roles, ``gm_self``, grandmaster change pulses,
@@ -569,6 +578,13 @@ reset.
    * - ``bmca_reset``
      - core reset in mid-update six times, a message and a role write waiting
        in the first cycle after reset
+   * - ``bmca_withdraw``
+     - Announces withdrawn in each step of their decision and after waiting
+       behind a held counter event, a Signaling withdrawn the same way, and
+       random Announces withdrawn after one to six cycles, each offered again 1
+       to 64 cycles later, some with a Signaling of another port taken in
+       between. Each message acts once: one timer restart, one counter event
+       and one path refresh
    * - ``bmca_random``, ``bmca_small``, ``bmca_small_path``
      - random steps against the model, and the two-port, two-domain build
 

@@ -543,7 +543,13 @@ module tb_bmca
     end
   endtask
 
-  // Offer a message as dispatch does; withdraw = cycles before a withdrawal
+  // Offer a message as dispatch does; withdraw = cycles before a withdrawal.
+  // After a withdrawal the bus carries junk for 1 to 64 cycles, and messages
+  // queued in passing are offered in that gap, as dispatch offers other ports'
+  // frames ahead of a refused one.
+  wc_rx_msg_t passing[$];
+  int withdrawals = 0;
+
   task automatic offer(input wc_rx_msg_t m, input int withdraw = 0);
     int n;
     @(negedge clk);
@@ -555,9 +561,21 @@ module tb_bmca
       if (rx_ready) break;
       n++;
       if (withdraw > 0 && n == withdraw) begin
+        withdrawals++;
         @(negedge clk);
         rx_valid = 0;
-        repeat (3) @(negedge clk);
+        for (int w = 0; w < $bits(wc_rx_msg_t) / 32 + 1; w++) rx = {rx, $urandom};
+        repeat ($urandom_range(1, 64)) @(negedge clk);
+
+        while (passing.size() != 0) begin
+          rx = passing.pop_front();
+          rx_valid = 1;
+          do @(posedge clk); while (!rx_ready);
+          @(negedge clk);
+          rx_valid = 0;
+        end
+
+        rx = m;
         rx_valid = 1;
         withdraw = 0;
       end
@@ -619,7 +637,8 @@ module tb_bmca
     repeat (60) @(negedge clk);
   endtask
 
-  task automatic send_signaling(input int p, input int d, input bit tlv_ok = 1);
+  task automatic send_signaling(input int p, input int d, input bit tlv_ok = 1,
+                                input int withdraw = 0, input bit hold = 0);
     wc_rx_msg_t m;
     m = '0;
     m.port = PORT_W'(p);
@@ -650,7 +669,9 @@ module tb_bmca
         model_update(d);
       end
     end
-    offer(m);
+    // A held Signaling passes the next withdrawn offer
+    if (hold) passing.push_back(m);
+    else offer(m, withdraw);
   endtask
 
   task automatic fire(input wc_tmr_kind_e kind, input int p, input int d);

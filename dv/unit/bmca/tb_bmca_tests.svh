@@ -501,6 +501,76 @@
     check_all("port 0 has room again");
   endtask
 
+  // Offers withdrawn in each step of their decision, or after waiting behind a
+  // held counter event, and offered again up to 64 cycles later, some with a
+  // Signaling of another port passing them. Each message must act once.
+  task automatic flush_passing();
+    while (passing.size() != 0) offer(passing.pop_front());
+  endtask
+
+  task automatic stall_counters(input int cycles);
+    cnt_ready_pct = 0;
+    fork
+      begin
+        repeat (cycles) @(negedge clk);
+        cnt_ready_pct = 70;
+      end
+    join_none
+  endtask
+
+  task automatic test_withdraw();
+    ann_t a;
+    ann_t pool[6];
+    logic [63:0] path[$];
+    neighbors_all();
+
+    // Slave port with a path, withdrawn in each decision step
+    path = '{64'h11, 64'h22, 64'h33};
+    send_announce(0, 0, gm_ann(8'd10, 64'h100, 3, 64'h200), path);
+    for (int w = 1; w <= 3; w++) begin
+      path.push_back(64'(w));
+      send_announce(0, 0, gm_ann(8'd10, 64'h100, 3 + w, 64'h200), path, 0, w);
+      check_all($sformatf("slave Announce withdrawn after %0d cycles", w));
+    end
+
+    // A better grandmaster on another port, with a Signaling passing it
+    send_signaling(2 % NP, 0, 1, 0, 1);
+    send_announce(1 % NP, 0, gm_ann(8'd5, 64'h300, 1, 64'h400), '{}, 0, 1);
+    flush_passing();
+    check_all("superior Announce passed by a Signaling");
+
+    // Announce and Signaling refused behind a held counter event
+    a = gm_ann(8'd10, 64'h100, 1, 64'h200);
+    a.source[79:16] = regs.clock_identity;
+    send_announce(3 % NP, 0, a);
+    stall_counters(40);
+    send_announce(3 % NP, 0, a, '{}, 0, 4);
+    check_all("own Announce withdrawn behind a counter event");
+    send_announce(3 % NP, 0, a);
+    stall_counters(40);
+    send_signaling(4 % NP, 0, 1, 6);
+    check_all("Signaling withdrawn behind a counter event");
+
+    // Random traffic with withdrawals
+    foreach (pool[i]) begin
+      pool[i] = random_ann();
+      pool[i].root[111:104] = 8'($urandom_range(1, 245));
+    end
+    for (int step = 0; step < 40; step++) begin
+      int p, d;
+      p = $urandom_range(NP - 1);
+      d = $urandom_range(ND - 1);
+      path = {};
+      repeat ($urandom_range(5)) path.push_back({$urandom, $urandom});
+      if ($urandom_range(3) == 0) send_signaling((p + 1) % NP, d, 1, 0, 1);
+      send_announce(p, d, pool[$urandom_range(5)], path, 0, $urandom_range(1, 6));
+      flush_passing();
+      check_all($sformatf("withdrawal step %0d", step));
+    end
+    if (withdrawals < 20) fail($sformatf("only %0d offers were withdrawn", withdrawals));
+    $display("withdrawals: %0d", withdrawals);
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "compare": test_compare();
@@ -519,6 +589,7 @@
       "quiet": test_quiet();
       "silent": test_silent();
       "retry": test_retry();
+      "withdraw": test_withdraw();
       default: fail({"no test named ", name});
     endcase
   endtask
