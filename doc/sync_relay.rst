@@ -934,8 +934,11 @@ slots and cycles named. Each test fails if its case was not reached.
      - reset in mid-traffic, a Sync offered in the first cycle after reset
    * - ``sync_withdraw``
      - Follow_Ups withdrawn while the loader drains, while another write holds the
-       context port, and with the write of word 0 raised and held, then relay rounds
-       with withdrawals still on
+       context port, and with the write of word 0 raised and held, a one-step Sync
+       withdrawn before its second look whose domain is cleared by a grandmaster
+       change before it is offered again (its relay is withdrawn and the Sync is
+       then discarded with ``RSN_FUP_LATE``), then relay rounds with withdrawals
+       still on
    * - ``sync_stale_write``
      - a port job of Sync A waiting in slot 2 on its record write when Sync B
        replaces A, and B's port job of the same port stamping the record first

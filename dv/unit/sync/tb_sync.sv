@@ -723,6 +723,8 @@ module tb_sync;
   bit          rx_offer_at_once = 1'b0;
   int unsigned rx_waited = 0;
   int unsigned withdrawals             [string];
+  bit          rx_hold = 1'b0;
+  bit          rx_hold_at_withdrawal = 1'b0;
 
   task automatic withdraw_rx();
     logic [$bits(wc_rx_msg_t)-1:0] junk;
@@ -735,6 +737,10 @@ module tb_sync;
       where = "one-step Sync before its second look";
     end
     withdrawals[where]++;
+    if (rx_hold_at_withdrawal) begin
+      rx_hold = 1'b1;
+      rx_hold_at_withdrawal = 1'b0;
+    end
     for (int w = 0; w < $bits(junk) / 32 + 1; w++) junk = {junk, $urandom()};
     rx_valid <= 1'b0;
     rx <= junk;
@@ -760,7 +766,7 @@ module tb_sync;
         withdraw_rx();
         rx_waited = 0;
       end
-    end else if (rx_queue.size() != 0 && (rx_offer_at_once || $urandom_range(3) != 0)) begin
+    end else if (rx_queue.size() != 0 && !rx_hold && (rx_offer_at_once || $urandom_range(3) != 0)) begin
       rx_valid <= 1'b1;
       rx <= rx_queue[0];
     end
@@ -2193,6 +2199,29 @@ module tb_sync;
     msg.hold_ctx_write(ctx_domain_addr(0, 2'd0), 12);
     send_fup(0, slave0, sequence0);
     send_discarded_fup(0, master0, sequence0, RSN_NOT_SLAVE);
+    pause_round();
+
+    // One-step Sync withdrawn before its second look and its domain cleared by
+    // a grandmaster change before it is offered again. Its relay is withdrawn
+    // and the Sync, back on offer, is discarded as a late Follow_Up.
+    alu_ready_percent = 0;
+    rx_hold_at_withdrawal = 1'b1;
+    sequence0 = next_sequence[0]++;
+    send_onestep(0, slave0, sequence0);
+    for (int wait_count = 0; wait_count < 200 && !rx_hold; wait_count++) @(posedge clk);
+    if (!rx_hold) fail("one-step Sync not withdrawn while its ingress job waits");
+    wait_cycles(4);
+    gm_change[0] = 1'b1;
+    @(posedge clk);
+    gm_change[0] = 1'b0;
+    sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+    abandon_onestep(0, sequence0);
+    void'(servo_expect[0].pop_back());
+    expected_reason[RSN_FUP_LATE]++;
+    wait_cycles(40);
+    alu_ready_percent = 70;
+    rx_hold = 1'b0;
+    rx_hold_at_withdrawal = 1'b0;
     pause_round();
 
     // Plain rounds with withdrawals still on
