@@ -29,9 +29,16 @@ test:
 # system list.
 SIMULATOR_ONLY_LISTS = dv/unit/servo/tests.list dv/unit/bmca/tests.list
 COVERAGE_LISTS = $(filter-out $(SIMULATOR_ONLY_LISTS),$(wildcard dv/unit/*/tests.list)) dv/formal/tests.list dv/system/tests.list
+# The tio runs cost several times as much CPU under Verilator as in the simulator, so each
+# tio test runs its first seed under Verilator and its other seeds in the simulator.
+# tio_backpressure keeps every seed under Verilator, because its later seeds reach one
+# wc_tio_seq branch and six wc_alu points that no first seed of the list reaches.
+FIRST_SEED_LISTS = dv/unit/tio/tests.list
+ALL_SEED_TESTS = tio_backpressure
+SEED_SPLIT = FIRST_SEED_LISTS="$(FIRST_SEED_LISTS)" ALL_SEED_TESTS="$(ALL_SEED_TESTS)"
 test-top:
 	mkdir -p $(BUILD)/test
-	python3 dv/coverage/simulator_runs.py $(BUILD)/test/simulator_runs.list $(COVERAGE_LISTS)
+	$(SEED_SPLIT) python3 dv/coverage/simulator_runs.py $(BUILD)/test/simulator_runs.list $(COVERAGE_LISTS)
 	BUILD_DIR=$(BUILD) COVER_POINT_RUNS="$(COVER_POINT_RUNS)" \
 	  TEST_LIST="dv/net/tests.list dv/top/tests.list $(SIMULATOR_ONLY_LISTS) $(BUILD)/test/simulator_runs.list" dv/run_tests.sh
 
@@ -86,7 +93,7 @@ gate-chain:
 # Coverage of the unit, formal-simulation and system lists under Verilator, with the cover
 # point samples of the simulator's suite runs, which make test or make test-top leaves in
 # $(BUILD)/test. Exits 1 when only a target is missed and 2 when anything broke.
-COVERAGE_ENV = COVERAGE_DIR=$(BUILD)/coverage TEST_LIST="$(COVERAGE_LISTS)" \
+COVERAGE_ENV = COVERAGE_DIR=$(BUILD)/coverage TEST_LIST="$(COVERAGE_LISTS)" $(SEED_SPLIT) \
   SIMULATOR_LOGS="$(COVER_POINT_RUNS:%=$(BUILD)/test/%.s1.log)"
 coverage:
 	$(COVERAGE_ENV) dv/coverage/run_coverage.sh

@@ -99,14 +99,21 @@ runs() {
   rm -rf "$out/obj" "$out/runs" "$out/merged.dat" "$out/verdict"
   mkdir -p "$out/obj" "$out/runs"
 
-  # Test lines, one per seed, each tagged with its build
+  # Test lines, one per seed, each tagged with its build. A list of FIRST_SEED_LISTS runs
+  # only the first seed of each test here, but for the tests of ALL_SEED_TESTS, and its
+  # other seeds in the simulator (make test-top).
   local lists=${TEST_LIST:-$(ls dv/unit/*/tests.list dv/formal/tests.list dv/system/tests.list)}
-  cat $lists | grep -v '^\s*#' | grep -v '^\s*$' | while read -r name filelist top seeds flags; do
-    [ -n "$filter" ] && ! [[ " $filter " == *" $name "* ]] && continue
-    params=$(for word in ${flags:-}; do [[ $word == -G* ]] && printf '%s ' "$word"; done)
-    key=$(echo "${filelist%.f}_${top}_${params}" | tr -c 'A-Za-z0-9_\n' '_' | sed 's/_*$//')
-    for seed in ${seeds//,/ }; do
-      echo "$key $name $filelist $top $seed ${flags:-}"
+  local list
+  for list in $lists; do
+    grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name filelist top seeds flags; do
+      [ -n "$filter" ] && ! [[ " $filter " == *" $name "* ]] && continue
+      [[ " ${FIRST_SEED_LISTS:-} " == *" $list "* && " ${ALL_SEED_TESTS:-} " != *" $name "* ]] &&
+        seeds=${seeds%%,*}
+      params=$(for word in ${flags:-}; do [[ $word == -G* ]] && printf '%s ' "$word"; done)
+      key=$(echo "${filelist%.f}_${top}_${params}" | tr -c 'A-Za-z0-9_\n' '_' | sed 's/_*$//')
+      for seed in ${seeds//,/ }; do
+        echo "$key $name $filelist $top $seed ${flags:-}"
+      done
     done
   done | sed 's/[[:space:]]*$//' >"$out/runs.txt"
   [ -s "$out/runs.txt" ] || { echo "no test selected"; return 2; }

@@ -8,6 +8,9 @@ test in full: its sources hold 'or', within or [->N] in a property, which Verila
 accepts and does not check, or dv/known_issues.list names the test with @verilator
 as failing under Verilator alone. Writes those test lines to OUT, names each test
 and its reason on stdout, and exits 2 when a file list or source is missing.
+A list named in FIRST_SEED_LISTS runs only the first seed of each test under
+Verilator, but for the tests named in ALL_SEED_TESTS, so its other seeds go to OUT
+as well.
 """
 import os
 import re
@@ -62,6 +65,8 @@ def main():
     if len(sys.argv) < 3:
         raise SystemExit(__doc__)
     kept = []
+    first_seed_lists = os.environ.get("FIRST_SEED_LISTS", "").split()
+    all_seed_tests = os.environ.get("ALL_SEED_TESTS", "").split()
     with open(KNOWN, encoding="utf-8") as listing:
         verilator_fails = {text.split()[0][:-len("@verilator")] for text in listing
                            if text.split() and text.split()[0].endswith("@verilator")}
@@ -79,9 +84,13 @@ def main():
                             found |= forms(each)
                     if fields[0] in verilator_fails:
                         found.add("fails under Verilator")
+                    seeds = fields[3].split(",")
                     if found:
                         kept.append(text)
                         print(f"{fields[0]}: {', '.join(sorted(found))}")
+                    elif listing in first_seed_lists and fields[0] not in all_seed_tests and len(seeds) > 1:
+                        kept.append(" ".join(fields[:3] + [",".join(seeds[1:])] + fields[4:]) + "\n")
+                        print(f"{fields[0]}: seed{'s' * (len(seeds) > 2)} {','.join(seeds[1:])} in the simulator only")
     except OSError as error:
         print(f"error: {error}")
         return 2
