@@ -116,7 +116,7 @@ STATUSES = ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
 # Wall-clock limit of one sby run, after which it counts as undecided
 SBY_LIMIT = 1800
 
-TOOLS = ("sby", "yosys", "yosys-abc", "yices-smt2")
+TOOLS = ("sby", "yosys", "yosys-abc", "yices-smt2", "bitwuzla")
 
 # The simulator runs each property as SVA; its binding says whether it is installed
 SIM_CHECK = ROOT / "tools" / "sim_check.sh"

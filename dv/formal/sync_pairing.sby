@@ -13,7 +13,8 @@ taken_offered: mode bmc
 taken_offered: depth 24
 
 [engines]
-smtbmc yices
+~taken_offered: smtbmc bitwuzla
+taken_offered: smtbmc yices
 
 [script]
 read_slang --ignore-assertions -D FORMAL wc_pkg.sv wc_sync_pkg.sv wc_sync_fifo.sv wc_sync_job.sv wc_sync_context.sv wc_sync_jobs.sv wc_sync_arbiter.sv wc_sync_sequencer.sv wc_sync_domains.sv wc_sync_control.sv wc_sync.sv fv_sync_dut.sv --top fv_sync_dut
