@@ -31,30 +31,30 @@ Properties
    * - ``p_fup_one_port``
      - Every Follow_Up request of ``wc_sync`` names exactly one port, and that
        port exists in the build.
-     - k-induction, depth 4 (yices)
+     - k-induction, depth 4 (bitwuzla)
      - proved
    * - ``p_fup_after_report``
      - A Follow_Up request for port p, domain d and sequenceId s comes after
        ``wc_sync`` was given the egress report (``TXK_SYNC``, not dropped,
        ``two_step`` set) of the Sync sent on p in d with sequenceId s. A Sync
        reported as sent one-step therefore never gets a Follow_Up.
-     - k-induction, depth 4 (yices)
+     - k-induction, depth 4 (bitwuzla)
      - proved
    * - ``p_fup_ref``
      - That Follow_Up carries the report's ``ref_id`` (the upstream sequenceId).
-     - k-induction, depth 4 (yices)
+     - k-induction, depth 4 (bitwuzla)
      - proved
    * - ``p_fup_once``
      - No second Follow_Up is requested for the same relayed Sync on the same
        port.
-     - k-induction, depth 4 (yices)
+     - k-induction, depth 4 (bitwuzla)
      - proved
    * - ``p_fup_not_abandoned``
      - Once the sequencer acts on the Sync receipt timeout of a domain, no
        Follow_Up of that domain is requested, in that cycle or later, until the
        sequencer starts a new relay on a Sync from the domain's slave port (a
        two-step Sync is taken in that cycle, a one-step Sync at its first look).
-     - k-induction, depth 4 (yices)
+     - k-induction, depth 4 (bitwuzla)
      - proved
    * - ``p_rx_taken_offered``
      - ``rx_ready`` is high only while a message is offered.
@@ -624,7 +624,7 @@ Running
 -------
 
 ``make formal`` runs ``dv/formal/run_formal.py``. It first checks that
-``sby``, ``yosys``, ``yosys-abc``, ``yices-smt2`` and the simulator are
+``sby``, ``yosys``, ``yosys-abc``, ``yices-smt2``, ``bitwuzla`` and the simulator are
 installed, then runs every proof (``JOBS`` at a time, by default one per
 core), then the fault checks, and prints one line per proof and fault and the
 CPU seconds of the whole run. It exits non-zero if a tool is missing, if a
@@ -638,14 +638,14 @@ Every proof script also refuses to run when no assertion is left after the
 properties of the other tasks are removed, so a task cannot pass with
 nothing to prove.
 
-The last full run (``make formal BUILD=build/formal`` with ``JOBS=2``, on the
-shared 8-core machine) passed every proof and caught every fault. It took
-17 min 53 s and 1,157 CPU seconds (user and system time of the whole run). The
-proof runs below add up to 1,533 s of wall time, run two at a time, and the
-fault checks took the rest. Before the pairing runs took all the context
-lemmas the same run took 9 min 41 s and 709 CPU seconds, and before the slot
-proofs were added 5 min 53 s and 394 CPU seconds. Work folders are placed under
-``build/formal/formal``.
+The table gives the CPU seconds of each proof run, measured one at a time
+with ``sby`` on the shared 8-core machine at a load of 20 to 40. The five
+k-induction runs of the pairing took 548 CPU seconds with yices and 118 with
+bitwuzla, so they use bitwuzla. The two BMC runs stay on yices, because
+bitwuzla took 51 CPU seconds against 16 for ``sync_pairing_taken_offered``
+and was stopped at 92 CPU seconds on ``slot`` (64 with yices). ``abc pdr`` on
+``sync_pairing_ref`` had not finished after 264 CPU seconds. The depths are
+unchanged. Work folders are placed under ``build/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -653,38 +653,44 @@ proofs were added 5 min 53 s and 394 CPU seconds. Work folders are placed under
    * - Proof run
      - Engine
      - Depth
-     - Wall time (s)
+     - CPU seconds
    * - ``sync_pairing_taken_offered``
      - smtbmc yices, BMC
      - 24
-     - 45
+     - 16
    * - ``sync_pairing_one_port``, ``_after_report``, ``_ref``, ``_once``,
        ``_abandoned``
-     - smtbmc yices, k-induction
+     - smtbmc bitwuzla, k-induction
      - 4
-     - 210, 190, 264, 312, 204
+     - 20, 24, 25, 25, 24 (yices: 79, 98, 131, 106, 134)
    * - ``msg_guard``
      - abc pdr
      - unbounded
-     - 11
+     - 3
    * - ``tio_fifo``
      - abc pdr
      - unbounded
-     - 86
+     - 30
    * - ``slot``
      - smtbmc yices, BMC
      - 37
-     - 106
+     - 64
    * - ``slots_one_in_flight``, ``_load_free``, ``_load_held``,
        ``_clear_in_flight``, ``_drop_cleared``, ``_loads_together``,
        ``_withdrawn_stable``
      - abc pdr
      - unbounded
-     - 8, 8, 9, 10, 14, 9, 33
+     - 2, 2, 2, 4, 8, 2, 14
    * - ``slots_cover``
      - smtbmc yices, cover
      - 40
-     - 14
+     - 7
+
+After the engine change the proofs were run by ``make formal`` (one at a
+time) and passed, and ``run_formal.py faults`` with ``JOBS=2`` caught all 17
+faults: the five pairing faults end in a failed induction step and both
+simulations fail, as before, and the other twelve give a counterexample. The
+fault checks took 508 CPU seconds and 5 min 49 s on the same loaded machine.
 
 Yosys reads the RTL with ``read_slang --ignore-assertions``, because its
 proofs take only immediate assertions and single-expression ``assert

@@ -205,7 +205,14 @@ two-step tests and ``onestep_suite`` for the one-step tests, beside
 ``domain0_off`` and ``pdelay_interval`` need a bring-up of their own, and
 with them CI measured 11,839 CPU seconds against its budget of 10,000, so they
 run in ``make test-long`` with the single short runs of the suite cases and
-the long forms (``dv/top/tests_long.list``, plusarg ``+long``). ``axis_cut``
+the long forms (``dv/top/tests_long.list``, plusarg ``+long``).
+``chain_suite`` runs as two processes, each with its own bring-up, because
+as one it took 30 minutes and set the end of CI. The list's ``chain_suite``
+line runs the cases that need every port, and ``chain_suite_resets`` runs
+``link_down``, the four port resets and ``reset_core``. The second bring-up
+costs about 130 CPU seconds (133 measured alone, 190 on a loaded machine).
+Both halves passed every case, with 1,491 and 1,457 CPU seconds on a machine
+at a load of about 40. ``axis_cut``
 also failed once as a case of ``chain_suite`` (see the README's known
 issues). Both forms
 make the same checks. The long form sends two to three
@@ -537,7 +544,17 @@ killed when a test fails. A build error or a wall-clock time-out kills nothing.
 The tests of a row run one at a time, and the first failure ends the row. The
 test that killed each row is kept in ``dv/mutants/kills.tsv``, which ``make
 mutants`` rewrites, and it runs first the next time, so a row that is still
-killed by it costs one test run.
+killed by it costs one test run. The file is committed as generated, so a
+clean clone runs the killers first too. With it the 78 rows took 535 CPU
+seconds instead of 800 (two at a time, on a loaded machine). The build check
+of a row elaborates the first testbench of its list, whatever the order of
+the runs, so the record cannot change a row's outcome.
+
+Note that the build check covers only that first testbench. ``m07`` is
+counted as killed by ``ram_flops``, but that run fails to elaborate, because
+the mutated generate condition picks a RAM macro model that
+``dv/unit/common/tb_ram.f`` does not compile. By the rule above that is no
+kill, and the row is still open.
 
 A survivor is accepted in one of two ways:
 

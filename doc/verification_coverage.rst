@@ -9,7 +9,8 @@ so a new test is picked up without any change to the flow. The one exception
 is the ``servo`` list (``SIMULATOR_ONLY_LISTS`` in the Makefile). Its runs
 take over 4.5 CPU minutes each under Verilator, so it runs in the simulator
 only, and ``wc_servo`` is counted from the system list. Every test line
-runs on every one of its seeds, the data of the passing runs are merged with
+runs on every one of its seeds, but for the ``tio`` list (below), the data of
+the passing runs are merged with
 ``verilator_coverage``, and ``dv/coverage/report.py`` gives the figures over
 the files of ``rtl/wc_gptp.f``.
 
@@ -94,6 +95,18 @@ file of each test. Today no testbench or RTL file has one. A test that fails
 under Verilator alone is listed in ``dv/known_issues.list`` as
 ``NAME@verilator``. ``make test-top`` runs both kinds in the simulator as
 well, so their assertions and checks stay in CI.
+
+A ``tio`` run costs several times as much CPU under Verilator as in the
+simulator (``tio_step`` about 60 CPU seconds against 3 or 4). So a list named in
+``FIRST_SEED_LISTS`` (the Makefile names the ``tio`` list) runs only the
+first seed of each test under Verilator, and ``make test-top`` runs the other
+seeds in the simulator. A test named in ``ALL_SEED_TESTS`` keeps every seed
+under Verilator. That is ``tio_backpressure``. In a run of all 33 ``tio``
+runs, one branch arm of ``wc_tio_seq`` and six line and branch points of
+``wc_alu`` were reached by later seeds only, and ``tio_backpressure``'s later
+seeds reach all seven. With its five seeds and the first seed of every other
+test (18 runs), the list reaches every point of the RTL that all 33 runs
+reach.
 
 What is counted
 ---------------
@@ -311,8 +324,9 @@ Continuous integration
 
 CI runs the coverage step on every landing. The Verilator runs of the unit,
 formal-simulation and system tests are their CI runs, and the simulator runs
-only the chain and network lists and the ``servo`` list in CI (``make
-test-top``), with the tests that Verilator does not check in full. ``make test`` still runs every list in the
+only the chain and network lists and the ``servo`` and ``bmca`` lists in CI
+(``make test-top``), with the tests that Verilator does not check in full and
+the later seeds of the ``tio`` tests. ``make test`` still runs every list in the
 simulator. The chain and network suites are the longest serial runs and set
 the end of CI, so they run at normal priority, and the proofs, the mutants and
 the coverage builds and runs go beside them under ``nice``. The coverage report
@@ -327,88 +341,65 @@ report prints every figure and every bin not hit. ``.ci/run`` reads the
 verdict and keeps that rule in a few plain lines.
 
 CI must stay under 10,000 CPU seconds and aims at half an hour on eight cores.
-
-The table gives the CPU seconds of each step. The chain and network runs,
-the proofs and the mutants have the figures of the last CI run of the tree
-before coverage joined it (32.7 minutes and 9,258 CPU seconds in a clean clone
-with an empty HOME). The coverage figures were measured here on a machine with
-a load average of 12 to 45 on eight cores, which an earlier measurement found
-to inflate CPU seconds by a fifth to a half, and on a tree that still had the older build options for some
-builds (marked). ``.ci/run`` has not been run end to end with coverage in it.
+The last clean-clone run of ``.ci/run`` with an empty HOME took 10,877 CPU
+seconds and 34 minutes (``make test-top`` 4,430, of which ``chain_suite``
+2,587 and ``onestep_suite`` about 1,560, the coverage builds and runs 4,214,
+the mutants 1,089 and the proofs 1,083). Four changes were made after it,
+each measured step by step with the runners' own CPU figures on the shared
+8-core machine at a load of 20 to 45. ``.ci/run`` has not been run end to end
+since.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - CPU seconds
-     - Wall time
-     - Basis
-   * - Package installs, ``make lint``, ``make elab``
-     - about 80
-     - 2 min
-     - last CI run (what remains of its total)
-   * - ``make formal``
-     - 702
-     - beside the suites
-     - last CI run
+     - Change
+     - Before
+     - After
    * - ``make mutants``
-     - about 1,000
-     - beside the suites
-     - last CI run. A row now tries the test that killed it last time
-       first, which saves the runs of the tests ahead of it in the list;
-       ``dv/mutants/kills.tsv`` is written by the first ``make mutants``
-       and is not yet in the tree, so no saving is measured
+     - ``dv/mutants/kills.tsv`` is committed, so a clean clone runs each row's
+       killing test first
+     - 800 (78 rows, two at a time, no record)
+     - 535 (same rows and outcomes)
+   * - ``make formal``
+     - the five k-induction runs of the pairing use bitwuzla instead of yices
+       (``doc/formal.rst``)
+     - 702, the 17 proof runs one at a time
+     - 272, the same runs
+   * - ``make coverage-runs``
+     - ``tio`` tests run their first seed under Verilator and their other
+       seeds in the simulator (``FIRST_SEED_LISTS``), and
+       ``tio_backpressure`` keeps its five seeds under Verilator
+     - 697, 33 Verilator runs
+     - 353, 17 Verilator runs, and 29 for the 16 simulator runs in
+       ``make test-top``
    * - ``make test-top``
-     - about 6,400
-     - 32 min (``chain_suite``)
-     - ``make test`` of the last CI run (7,479) less its unit,
-       formal-simulation and system runs other than ``servo``. Those were not
-       measured in that run. A sample here gave 1 to 5 CPU seconds for a unit
-       run and 17 for a system run, about 1,100 for the 353 runs
-   * - ``make coverage-runs``, builds
-     - about 2,800
-     - beside the suites
-     - 954 measured for 22 builds and the runtime with the options above and
-       ``--unroll-count 1`` (``bmca`` 219, ``bmca_small`` 202, ``rx_dispatch``
-       72, the rest 4 to 45). Without that option gcc had spent over 14 CPU
-       minutes on the ``bmca`` coroutine alone at ``-O0`` when the build was
-       stopped, so the two ``bmca`` builds are taken at about 1,200. The other five were measured with the older
-       options (``msg`` 252, ``sync`` 191, ``tio`` 125, ``tio_small`` 115,
-       system about 1,450, of which over 870 went to one set-up function). The
-       four unit builds are taken at half, as the builds measured both ways
-       fell by a half or more, and the system build at 600
-   * - ``make coverage-runs``, runs
-     - 2,271
-     - beside the suites
-     - measured for the 353 runs. The system runs took 737, ``tio`` 640,
-       ``sync`` 401 and ``msg`` 186, every other list under 130. The
-       ``servo`` list stays in the simulator, because each ``servo_loop`` run
-       had taken over 4.5 CPU minutes under Verilator without ending
-   * - ``make coverage-report``
-     - under 30
-     - 1 min
-     - measured
-   * - Total
-     - about 13,300
-     - about 33 min
-     - estimate
+     - the link-down and reset cases of ``chain_suite`` run as
+       ``chain_suite_resets``, a second process with its own bring-up
+     - one bring-up
+     - two bring-ups, about 130 more (133 measured alone, 190 at a load of
+       40), and each half about 16 minutes where the suite took 30
 
-So CI with the coverage step does not fit its budget, and coverage stays a
-listed known issue for CI's time as well as for its target. The levers used
-so far are the C++ options and the shared runtime above (the system build's
-set-up function fell from over 14 CPU minutes to 18 s, the runtime is
-compiled once instead of in each of 28 builds at about 25 s, and the
-``port_tx``, ``fv_sync`` and ``fv_slots`` builds fell from 89, 81 and 62 to
-44, 45 and 13, measured with ``--unroll-count 1`` as well), the niced side work, and the Verilator runs standing in for
-the simulator's. The ``tio`` and
-system tests cost far more under Verilator than in the simulator (a
-``tio_basic`` run 30 CPU seconds against 5, a system run about 27 against 17),
-so the next step is to run their other seeds in the simulator only and keep
-one seed each under Verilator for coverage, and to try plain ``-O1`` for the
-models of those testbenches. The ``bmca`` testbench's coroutine should be
-made smaller at its source, since ``--unroll-count 1`` cannot be used. Moving two of the three ``e2e_randinit`` seeds
-out of CI would save about 1,250 more (625 a run, measured on an earlier
-design), which needs a reason in the README.
+The faults of ``make formal`` were rerun on the new engines (all 17 caught,
+508 CPU seconds).
+Scaled to the last CI run, the changes take about 360 CPU seconds off the
+mutants (a third), 430 off the proofs, 315 off coverage and its simulator
+runs, and add about 130 for the second bring-up, which gives an estimate of
+9,900 CPU seconds. That is under the budget of 10,000 but not under the 9,000
+we aim at for a slower machine. The figures here were taken on a loaded
+machine, where the same run costs a fifth to two fifths more CPU than on idle
+cores, so the savings in CI may be smaller. The end of CI should move from
+``chain_suite`` (30 minutes) to ``onestep_suite`` (about 1,560 CPU seconds,
+some 18 minutes), which gives about 25 minutes on eight idle cores. On two
+cores the same work would take about 80 minutes.
+
+The same split was measured for the ``sync`` list and not taken. Its runs
+cost about 3.5 CPU seconds each under Verilator and 1.6 in the simulator, so
+its 37 later seeds would save only about 70. The system list (about 27
+against 17 a run on an earlier measurement) was not measured. A list joins
+``FIRST_SEED_LISTS`` only after a full Verilator run of it shows that the
+first seeds reach every point that all seeds reach, as was done for ``tio``.
+
 
 Running
 -------
