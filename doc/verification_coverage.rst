@@ -381,7 +381,12 @@ since.
        40), and each half about 16 minutes where the suite took 30
 
 The faults of ``make formal`` were rerun on the new engines (all 17 caught,
-508 CPU seconds).
+508 CPU seconds). In the run of the two chain halves with the cover points
+bound in, ``chain_suite`` sampled two bins (``fup_early`` and
+``fup_duplicate``) and ``chain_suite_resets`` none, so no ``reset_cg`` bin
+came from the chain's resets. The core reset in mid-frame must then come
+from ``onestep_suite`` (``onestep_core_reset``), whose log was not taken
+here, and ``make coverage-report`` has not been run since the split.
 Scaled to the last CI run, the changes take about 360 CPU seconds off the
 mutants (a third), 430 off the proofs, 315 off coverage and its simulator
 runs, and add about 130 for the second bring-up, which gives an estimate of
