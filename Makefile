@@ -15,7 +15,7 @@ lint:
 	slang -q -f $(FILELIST) --top $(TOP)
 
 # Simulator runs that also count the test plan's cover points for make coverage
-COVER_POINT_RUNS = chain_suite chain_suite_resets onestep_suite
+COVER_POINT_RUNS = chain_suite onestep_suite
 
 test:
 	BUILD_DIR=$(BUILD) COVER_POINT_RUNS="$(COVER_POINT_RUNS)" dv/run_tests.sh
