@@ -206,13 +206,15 @@ two-step tests and ``onestep_suite`` for the one-step tests, beside
 with them CI measured 11,839 CPU seconds against its budget of 10,000, so they
 run in ``make test-long`` with the single short runs of the suite cases and
 the long forms (``dv/top/tests_long.list``, plusarg ``+long``).
-``chain_suite`` runs as two processes, each with its own bring-up, because
-as one it took 30 minutes and set the end of CI. The list's ``chain_suite``
-line runs the cases that need every port, and ``chain_suite_resets`` runs
-``link_down``, the four port resets and ``reset_core``. The second bring-up
-costs about 130 CPU seconds (133 measured alone, 190 on a loaded machine).
-Both halves passed every case, with 1,491 and 1,457 CPU seconds on a machine
-at a load of about 40. ``axis_cut``
+``chain_suite`` takes 30 minutes and sets the end of CI. Split into two
+processes with a bring-up each (the cases that need every port, then
+``link_down``, the four port resets and ``reset_core``), both halves passed
+every case, with 1,491 and 1,457 CPU seconds on a machine at a load of about
+40, so each would take about 16 minutes in CI. The split was not kept. The
+second bring-up costs about 130 CPU seconds (133 measured alone, 190 on the
+loaded machine), which CI's budget has little room for, and the reset half
+sampled no cover point of a reset in mid-frame, so the coverage verdict could
+lose a bin that only the suite's own timing reached. ``axis_cut``
 also failed once as a case of ``chain_suite`` (see the README's known
 issues). Both forms
 make the same checks. The long form sends two to three

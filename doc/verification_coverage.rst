@@ -344,7 +344,7 @@ CI must stay under 10,000 CPU seconds and aims at half an hour on eight cores.
 The last clean-clone run of ``.ci/run`` with an empty HOME took 10,877 CPU
 seconds and 34 minutes (``make test-top`` 4,430, of which ``chain_suite``
 2,587 and ``onestep_suite`` about 1,560, the coverage builds and runs 4,214,
-the mutants 1,089 and the proofs 1,083). Four changes were made after it,
+the mutants 1,089 and the proofs 1,083). Three changes were made after it,
 each measured step by step with the runners' own CPU figures on the shared
 8-core machine at a load of 20 to 45. ``.ci/run`` has not been run end to end
 since.
@@ -373,34 +373,33 @@ since.
      - 697, 33 Verilator runs
      - 353, 17 Verilator runs, and 29 for the 16 simulator runs in
        ``make test-top``
-   * - ``make test-top``
-     - the link-down and reset cases of ``chain_suite`` run as
-       ``chain_suite_resets``, a second process with its own bring-up
-     - one bring-up
-     - two bring-ups, about 130 more (133 measured alone, 190 at a load of
-       40), and each half about 16 minutes where the suite took 30
 
 The faults of ``make formal`` were rerun on the new engines (all 17 caught,
-508 CPU seconds). In the run of the two chain halves with the cover points
-bound in, ``chain_suite`` sampled two bins (``fup_early`` and
-``fup_duplicate``) and ``chain_suite_resets`` none, so no ``reset_cg`` bin
-came from the chain's resets. The core reset in mid-frame must then come
-from ``onestep_suite`` (``onestep_core_reset``), whose log was not taken
-here, and ``make coverage-report`` has not been run since the split.
+508 CPU seconds).
 Scaled to the last CI run, the changes take about 360 CPU seconds off the
-mutants (a third), 430 off the proofs, 315 off coverage and its simulator
-runs, and add about 130 for the second bring-up, which gives an estimate of
-9,900 CPU seconds. That is under the budget of 10,000 but not under the 9,000
-we aim at for a slower machine. The figures here were taken on a loaded
-machine, where the same run costs a fifth to two fifths more CPU than on idle
-cores, so the savings in CI may be smaller. The end of CI should move from
-``chain_suite`` (30 minutes) to ``onestep_suite`` (about 1,560 CPU seconds,
-some 18 minutes), which gives about 25 minutes on eight idle cores. On two
-cores the same work would take about 80 minutes.
+mutants (a third), 430 off the proofs and 315 off coverage and its simulator
+runs, which gives an estimate of 9,800 CPU seconds. That is under the budget
+of 10,000 but not under the 9,000 we aim at for a slower machine. The figures
+here were taken on a loaded machine, where the same run costs a fifth to two
+fifths more CPU than on idle cores, so the savings in CI may be smaller. On
+two cores the same work would take at least 80 minutes.
 
-The same split was measured for the ``sync`` list and not taken. Its runs
-cost about 3.5 CPU seconds each under Verilator and 1.6 in the simulator, so
-its 37 later seeds would save only about 70. The system list (about 27
+The end of CI is still set by ``chain_suite`` (30 minutes). A split into two
+processes with a bring-up each was run and passed every case (see the chain
+tests in ``doc/verification.rst``), and each half would take about 16
+minutes, but it was not kept. It adds about 130 CPU seconds, and in that run
+with the cover points bound in, ``chain_suite`` sampled two bins
+(``fup_early`` and ``fup_duplicate``) and the reset half none, so no
+``reset_cg`` bin came from the chain's resets. ``onestep_core_reset`` run
+alone after the bring-up sampled no ``reset_cg`` bin either (it also failed
+alone, because it relies on the cases ahead of it). Which run gave the core
+reset bin in the last verdict is not known, so the split could turn the
+verdict to missed.
+
+The same seed split was measured for the ``sync`` list and not taken. Its
+runs cost about 3.5 CPU seconds each under Verilator and 1.6 in the
+simulator, so its 37 later seeds would save only about 70, and its first
+seeds alone miss three branch and line points that the later seeds reach. The system list (about 27
 against 17 a run on an earlier measurement) was not measured. A list joins
 ``FIRST_SEED_LISTS`` only after a full Verilator run of it shows that the
 first seeds reach every point that all seeds reach, as was done for ``tio``.

@@ -79,11 +79,12 @@ Open items that are not test failures
   HOME, against 10,000 CPU seconds and half an hour. ``make test-top`` took
   4,430 (``chain_suite`` 2,587 of them, its 30 minutes setting the end), the
   coverage builds and runs 4,214, the mutants 1,089 and the proofs 1,083.
-  Four changes since then (the committed kill record of the mutants, bitwuzla
-  for the pairing proofs, the later ``tio`` seeds in the simulator, and
-  ``chain_suite`` in two halves) give an estimate of about 9,900 CPU seconds
-  and 25 minutes (``doc/verification_coverage.rst``). ``.ci/run`` has not
-  been run end to end since, and the estimate leaves no margin under 10,000.
+  Three changes since then (the committed kill record of the mutants,
+  bitwuzla for the pairing proofs and the later ``tio`` seeds in the
+  simulator) give an estimate of about 9,800 CPU seconds
+  (``doc/verification_coverage.rst``). ``.ci/run`` has not been run end to
+  end since, the estimate leaves little margin under 10,000, and
+  ``chain_suite`` still sets the end of CI at about half an hour.
 - Mutant ``m07`` is counted as killed by ``ram_flops``, whose run fails to
   elaborate the mutated ``wc_ram_sp`` (it picks a RAM macro model that
   ``dv/unit/common/tb_ram.f`` does not compile). A build error should kill

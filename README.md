@@ -102,8 +102,7 @@ then `make test-top` beside `make formal`, `make mutants` and
 and wall time of all its steps together. Under Verilator the unit,
 formal-simulation and system tests are their own CI runs, but for the later
 seeds of the tio tests, which cost about a tenth as much in the simulator and
-run there. `chain_suite` runs as two processes with a bring-up each, so that
-it no longer sets the end of CI. Three things left
+run there. Three things left
 CI for its CPU budget: the network suites (a bring-up alone costs 700 to 1,000
 CPU seconds; both run in full in `make test-net-short`), `e2e_randinit` (the
 system list runs the whole design from random initial state in CI) and the
@@ -135,7 +134,7 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; the slot fallback by BMC to depth 37, the rest without bound; each property also runs as SVA in the simulator; 1,083 CPU seconds in the last CI run, and the 17 proof runs 272 CPU seconds with bitwuzla for the pairing's induction (702 with yices) | `make formal` |
 | Mutants | 30, at most two waived | 78 rows: 73 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
 | Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 95.5% of lines and 92.0% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded). In the CI run the coverage step first stopped on `formal_slot` seed 2, which fails under Verilator only; it was listed, and the report step run again on the same data gave the verdict met | `make coverage` |
-| CI time | half an hour on eight cores, under 10,000 CPU seconds | not met in the last full run: 10,877 CPU seconds and 34 minutes in a clean clone with an empty HOME (`make test-top` 4,430, coverage builds and runs 4,214, mutants 1,089, proofs 1,083). The changes since, measured step by step, give an estimate of about 9,900 CPU seconds and 25 minutes, not yet confirmed by a full run (`doc/verification_coverage.rst`) | `.ci/run` |
+| CI time | half an hour on eight cores, under 10,000 CPU seconds | not met in the last full run: 10,877 CPU seconds and 34 minutes in a clean clone with an empty HOME (`make test-top` 4,430, coverage builds and runs 4,214, mutants 1,089, proofs 1,083). The changes since, measured step by step, give an estimate of about 9,800 CPU seconds, with `chain_suite` still setting the end at about half an hour, not yet confirmed by a full run (`doc/verification_coverage.rst`) | `.ci/run` |
 | Layout, whole design | every net routed, no router DRC violation | met: 245,910 standard cells and 12 RAM macros, cell area 26,290 um2 in a die of 80,024 um2, 0 DRC violations | `make pnr` |
 | Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 137.9 ps (WC) and 745.6 ps (BC), hold 142.4 ps and 61.7 ps | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 26 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (11 to 77 s, `wc_rx_dispatch` apart in 369 s) | `make pnr` |
@@ -166,8 +165,9 @@ are listed in `dv/known_issues.list`.
   `onestep_fallback_load_long`, the long network forms and the single chain
   runs of `make test-long` were not rerun on this design.
 - CI took 10,877 CPU seconds against its budget of 10,000 in its last full
-  run. The estimate after the changes since is about 9,900, which leaves no
-  margin for a slower machine.
+  run. The estimate after the changes since is about 9,800, which leaves
+  little margin for a slower machine, and `chain_suite` (30 minutes) still
+  sets the end of CI.
 - `formal_slot` seed 2 fails under Verilator only (an assertion of the slot
   harness), so CI runs it in the simulator too.
 - The egress latency is added to the one-step correction unscaled by the
