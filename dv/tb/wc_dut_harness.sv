@@ -1,5 +1,7 @@
 // One wc_gptp with its oscillator, MACs, register master and port monitors
 `timescale 1ns / 1fs
+`include "wc_gptp_ports.svh"
+
 module wc_dut_harness
   import wc_tb_pkg::*;
 #(
@@ -84,12 +86,14 @@ module wc_dut_harness
   logic [NP-1:0][63:0] m_axis_tdata;
   logic [NP-1:0][7:0] m_axis_tkeep, m_axis_tuser, cpl_tag;
   logic [NP-1:0] m_axis_tlast, m_axis_tvalid, m_axis_tready, cpl_valid, cpl_dropped;
-  logic [15:0] awaddr, araddr;
-  logic [2:0] awprot, arprot;
-  logic awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready;
-  logic [31:0] wdata, rdata;
-  logic [3:0] wstrb;
-  logic [1:0] bresp, rresp;
+  logic [15:0] s_axil_awaddr, s_axil_araddr;
+  logic [2:0] s_axil_awprot, s_axil_arprot;
+  logic s_axil_awvalid, s_axil_awready, s_axil_wvalid, s_axil_wready;
+  logic s_axil_bvalid, s_axil_bready, s_axil_arvalid, s_axil_arready;
+  logic s_axil_rvalid, s_axil_rready;
+  logic [31:0] s_axil_wdata, s_axil_rdata;
+  logic [3:0] s_axil_wstrb;
+  logic [1:0] s_axil_bresp, s_axil_rresp;
   logic [ND-1:0] pps_out;
   logic [ND-1:0][1:0] trigger_out;
   logic [47:0] time_seconds;
@@ -117,82 +121,17 @@ module wc_dut_harness
   `define WC_DUT wc_gptp
   `endif
 
-  // Port connections of the instance, RTL or netlist
-  `define WC_DUT_PORTS \
-      .clk(core_clk), \
-      .rst_n(rst_n), \
-      .gmii_rx_clk(gmii_rx_clk), \
-      .gmii_rx_rst_n(gmii_rx_rst_n), \
-      .gmii_rxd(gmii_rxd), \
-      .gmii_rx_dv(gmii_rx_dv), \
-      .gmii_rx_er(gmii_rx_er), \
-      .gmii_tx_clk(gmii_tx_clk), \
-      .gmii_tx_rst_n(gmii_tx_rst_n), \
-      .gmii_txd_in(gmii_txd_in), \
-      .gmii_tx_en_in(gmii_tx_en_in), \
-      .gmii_tx_er_in(gmii_tx_er_in), \
-      .gmii_txd_out(gmii_txd_out), \
-      .gmii_tx_en_out(gmii_tx_en_out), \
-      .gmii_tx_er_out(gmii_tx_er_out), \
-      .xgmii_rx_clk(xgmii_rx_clk), \
-      .xgmii_rx_rst_n(xgmii_rx_rst_n), \
-      .xgmii_rxd(xgmii_rxd), \
-      .xgmii_rxc(xgmii_rxc), \
-      .xgmii_tx_clk(xgmii_tx_clk), \
-      .xgmii_tx_rst_n(xgmii_tx_rst_n), \
-      .xgmii_txd_in(xgmii_txd_in), \
-      .xgmii_txc_in(xgmii_txc_in), \
-      .xgmii_txd_out(xgmii_txd_out), \
-      .xgmii_txc_out(xgmii_txc_out), \
-      .link_up(link_up), \
-      .m_axis_tdata(m_axis_tdata), \
-      .m_axis_tkeep(m_axis_tkeep), \
-      .m_axis_tlast(m_axis_tlast), \
-      .m_axis_tuser(m_axis_tuser), \
-      .m_axis_tvalid(m_axis_tvalid), \
-      .m_axis_tready(m_axis_tready), \
-      .cpl_valid(cpl_valid), \
-      .cpl_tag(cpl_tag), \
-      .cpl_dropped(cpl_dropped), \
-      .s_axil_awaddr(awaddr), \
-      .s_axil_awprot(awprot), \
-      .s_axil_awvalid(awvalid), \
-      .s_axil_awready(awready), \
-      .s_axil_wdata(wdata), \
-      .s_axil_wstrb(wstrb), \
-      .s_axil_wvalid(wvalid), \
-      .s_axil_wready(wready), \
-      .s_axil_bresp(bresp), \
-      .s_axil_bvalid(bvalid), \
-      .s_axil_bready(bready), \
-      .s_axil_araddr(araddr), \
-      .s_axil_arprot(arprot), \
-      .s_axil_arvalid(arvalid), \
-      .s_axil_arready(arready), \
-      .s_axil_rdata(rdata), \
-      .s_axil_rresp(rresp), \
-      .s_axil_rvalid(rvalid), \
-      .s_axil_rready(rready), \
-      .event_in(event_in), \
-      .pps_out(pps_out), \
-      .trigger_out(trigger_out), \
-      .time_seconds(time_seconds), \
-      .time_nanoseconds(time_nanoseconds), \
-      .time_valid(time_valid), \
-      .irq(irq)
-
   if (NETLIST) begin : gate
 `ifdef WC_GATE_NETLIST
     wc_gptp_netlist dut (
-        `WC_DUT_PORTS
+        `WC_GPTP_PORTS(core_clk)
     );
 `endif
   end else begin : rtl
     `WC_DUT #(.CFG(CFG)) dut (
-        `WC_DUT_PORTS
+        `WC_GPTP_PORTS(core_clk)
     );
   end
-  `undef WC_DUT_PORTS
 
 `ifdef WC_GATE_INST
   if (INST == `WC_GATE_INST) begin : xcheck
@@ -219,14 +158,14 @@ module wc_dut_harness
         .m_axis_tlast(m_axis_tlast),
         .m_axis_tuser(m_axis_tuser),
         .m_axis_tvalid(m_axis_tvalid),
-        .s_axil_awready(awready),
-        .s_axil_wready(wready),
-        .s_axil_bresp(bresp),
-        .s_axil_bvalid(bvalid),
-        .s_axil_arready(arready),
-        .s_axil_rdata(rdata),
-        .s_axil_rresp(rresp),
-        .s_axil_rvalid(rvalid),
+        .s_axil_awready(s_axil_awready),
+        .s_axil_wready(s_axil_wready),
+        .s_axil_bresp(s_axil_bresp),
+        .s_axil_bvalid(s_axil_bvalid),
+        .s_axil_arready(s_axil_arready),
+        .s_axil_rdata(s_axil_rdata),
+        .s_axil_rresp(s_axil_rresp),
+        .s_axil_rvalid(s_axil_rvalid),
         .pps_out(pps_out),
         .trigger_out(trigger_out),
         .time_seconds(time_seconds),
@@ -239,25 +178,25 @@ module wc_dut_harness
 
   wc_axil_master axil (
       .clk(core_clk),
-      .awaddr(awaddr),
-      .awprot(awprot),
-      .awvalid(awvalid),
-      .awready(awready),
-      .wdata(wdata),
-      .wstrb(wstrb),
-      .wvalid(wvalid),
-      .wready(wready),
-      .bresp(bresp),
-      .bvalid(bvalid),
-      .bready(bready),
-      .araddr(araddr),
-      .arprot(arprot),
-      .arvalid(arvalid),
-      .arready(arready),
-      .rdata(rdata),
-      .rresp(rresp),
-      .rvalid(rvalid),
-      .rready(rready)
+      .awaddr(s_axil_awaddr),
+      .awprot(s_axil_awprot),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .wdata(s_axil_wdata),
+      .wstrb(s_axil_wstrb),
+      .wvalid(s_axil_wvalid),
+      .wready(s_axil_wready),
+      .bresp(s_axil_bresp),
+      .bvalid(s_axil_bvalid),
+      .bready(s_axil_bready),
+      .araddr(s_axil_araddr),
+      .arprot(s_axil_arprot),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .rdata(s_axil_rdata),
+      .rresp(s_axil_rresp),
+      .rvalid(s_axil_rvalid),
+      .rready(s_axil_rready)
   );
 
   // Ports: MAC in front, monitors on both directions, phy side out of the harness
@@ -373,11 +312,12 @@ module wc_dut_harness
     forever begin
       if (!core_in_reset) @(posedge core_in_reset);
       @(posedge core_clk);
-      if (core_in_reset && (awready || wready || arready || m_axis_tvalid != '0)) begin
+      if (core_in_reset &&
+          (s_axil_awready || s_axil_wready || s_axil_arready || m_axis_tvalid != '0)) begin
         reset_violations++;
         if (reset_violations < 5)
           $error("[harness %0d] core in reset but awready %b wready %b arready %b tvalid %b",
-                 INST, awready, wready, arready, m_axis_tvalid);
+                 INST, s_axil_awready, s_axil_wready, s_axil_arready, m_axis_tvalid);
       end
     end
 

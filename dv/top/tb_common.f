@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/model/wc_tb_pkg.sv
 dv/model/wc_model_pkg.sv
 dv/tb/wc_clock_gen.sv
