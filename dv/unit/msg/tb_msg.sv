@@ -634,12 +634,17 @@ module tb_msg;
   endfunction
 
   // One frame for tshark, with the fields it must decode
-  task automatic dump_bmca_frame(input int p, input bytes_t data);
+  // Frame line of a dump, the frame in hex with its FCS
+  task automatic dump_frame_line(input int file, input int index, input int p, input bytes_t data);
     string hex;
-    int length;
     hex = "";
     foreach (data[i]) hex = {hex, $sformatf("%02x", data[i])};
-    $fdisplay(bmca_dump, "frame %0d %0d 0 %0d %s%s", bmca_sent, cyc * 2000, p, hex, fcs_hex(data));
+    $fdisplay(file, "frame %0d %0d 0 %0d %s%s", index, cyc * 2000, p, hex, fcs_hex(data));
+  endtask
+
+  task automatic dump_bmca_frame(input int p, input bytes_t data);
+    int length;
+    dump_frame_line(bmca_dump, bmca_sent, p, data);
     length = {data[16], data[17]};
     if (data[14][3:0] == MSG_ANNOUNCE) begin
       $fdisplay(
@@ -1067,19 +1072,23 @@ module tb_msg;
   // ------------------------------------------------------------------
   bit sync_busy = 0, pdelay_busy = 0;
 
+  // Offer from a falling edge until the DUT takes it, and withdraw at the next falling edge
+  `define TB_MSG_OFFER(VALID, READY) \
+    VALID = 1; \
+    forever begin \
+      #0.5; \
+      if (READY) break; \
+      @(negedge clk); \
+    end \
+    @(negedge clk); \
+    VALID = 0;
+
   task automatic sync_request(input wc_tx_req_t r);
     wait (!sync_busy);
     sync_busy = 1;
     @(negedge clk);
     sync_tx = r;
-    sync_tx_valid = 1;
-    forever begin
-      #0.5;
-      if (sync_tx_ready) break;
-      @(negedge clk);
-    end
-    @(negedge clk);
-    sync_tx_valid = 0;
+    `TB_MSG_OFFER(sync_tx_valid, sync_tx_ready)
     sync_busy = 0;
   endtask
 
@@ -1088,14 +1097,7 @@ module tb_msg;
     pdelay_busy = 1;
     @(negedge clk);
     pdelay_tx = r;
-    pdelay_tx_valid = 1;
-    forever begin
-      #0.5;
-      if (pdelay_tx_ready) break;
-      @(negedge clk);
-    end
-    @(negedge clk);
-    pdelay_tx_valid = 0;
+    `TB_MSG_OFFER(pdelay_tx_valid, pdelay_tx_ready)
     pdelay_busy = 0;
   endtask
 
@@ -1272,14 +1274,7 @@ module tb_msg;
     ctx.write = write;
     ctx.addr  = addr;
     ctx.wdata = wdata;
-    ctx_valid = 1;
-    forever begin
-      #0.5;
-      if (ctx_ready) break;
-      @(negedge clk);
-    end
-    @(negedge clk);
-    ctx_valid = 0;
+    `TB_MSG_OFFER(ctx_valid, ctx_ready)
     rdata = ctx_rsp.rdata;
     if (!write && !ctx_rsp_valid) fail("context read without a response");
   endtask
@@ -1304,14 +1299,7 @@ module tb_msg;
     pdcfg.domain = DOMAIN_W'(d);
     pdcfg.field  = field;
     pdcfg.wdata  = value;
-    pdcfg_valid  = 1;
-    forever begin
-      #0.5;
-      if (pdcfg_ready) break;
-      @(negedge clk);
-    end
-    @(negedge clk);
-    pdcfg_valid = 0;
+    `TB_MSG_OFFER(pdcfg_valid, pdcfg_ready)
     rdata = '0;
     if (!write) begin
       int waited;
@@ -2514,11 +2502,8 @@ module tb_msg;
   endfunction
 
   task automatic dump_one_step_frame(input int p, input bytes_t data);
-    string hex;
     string line;
-    hex = "";
-    foreach (data[i]) hex = {hex, $sformatf("%02x", data[i])};
-    $fdisplay(os_dump, "frame %0d %0d 0 %0d %s%s", os_dumped, cyc * 2000, p, hex, fcs_hex(data));
+    dump_frame_line(os_dump, os_dumped, p, data);
     line = $sformatf("expect %0d ptp.v2.messagetype=0 ptp.v2.messagelength=76", os_dumped);
     line = {line, $sformatf(" ptp.v2.flags.twostep=0 ptp.v2.domainnumber=%0d", data[18])};
     line = {line, $sformatf(" ptp.v2.sequenceid=%0d ptp.v2.correction.ns=0", {data[44], data[45]})};
