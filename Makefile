@@ -79,7 +79,7 @@ pnr: synth
 	$(PNR_RUN) $(TOP) $(PNR_NETLIST) $(SDC) $(BUILD)/pnr || status=1; \
 	GOLDEN_NETLIST=$(PNR_NETLIST) $(PNR_EQUIV_RUN) $(TOP) $(FILELIST) $(ROUTED) - $(BUILD)/pnr/equiv_netlist || status=1; \
 	EQUIV_APART="$(APART_UNITS)" $(UNIT_EQUIV_RUN) $(TOP) $(FILELIST) $(PNR_NETLIST) $(BUILD)/synth/stages $(BUILD)/pnr/equiv_units || status=1; \
-	$(GATE_SIM_RUN) $(PNR_NETLIST) tb_gate_reset 1 $(BUILD)/gate/reset.log +incdir+dv/tb dv/gate/tb_gate_reset.sv || status=1; \
+	$(GATE_SIM_RUN) $(PNR_NETLIST) tb_gate_reset 1 $(BUILD)/gate/reset.log +incdir+dv/tb dv/system/sys_clocks.sv dv/gate/tb_gate_reset.sv || status=1; \
 	GATE_SUFFIX=_netlist $(GATE_SIM_RUN) $(PNR_NETLIST) tb_wc_chain 1 $(BUILD)/gate/chain.log -f dv/gate/chain_netlist.f +test=gate_chain +dump_root=$(BUILD)/gate || status=1; \
 	exit $$status
 

@@ -13,33 +13,23 @@ module tb_gate_reset;
   localparam int CHECK_CYCLES = 2000;
 
   // Clocks
-  logic clk = 1'b0;
-  logic [NG-1:0] gmii_rx_clk = '0;
-  logic [NG-1:0] gmii_tx_clk = '0;
-  logic [NX-1:0] xgmii_rx_clk = '0;
-  logic [NX-1:0] xgmii_tx_clk = '0;
+  logic clk;
+  logic [NG-1:0] gmii_rx_clk;
+  logic [NG-1:0] gmii_tx_clk;
+  logic [NX-1:0] xgmii_rx_clk;
+  logic [NX-1:0] xgmii_tx_clk;
 
-  always #(CLK_PERIOD / 2) clk = ~clk;
-  for (genvar p = 0; p < NG; p++) begin : g_gmii_clk
-    initial begin
-      #(0.37 * p + 0.1);
-      forever #4.0 gmii_rx_clk[p] = ~gmii_rx_clk[p];
-    end
-    initial begin
-      #(0.53 * p + 0.2);
-      forever #4.0 gmii_tx_clk[p] = ~gmii_tx_clk[p];
-    end
-  end
-  for (genvar x = 0; x < NX; x++) begin : g_xgmii_clk
-    initial begin
-      #(0.71 * x + 0.3);
-      forever #3.2 xgmii_rx_clk[x] = ~xgmii_rx_clk[x];
-    end
-    initial begin
-      #(0.29 * x + 0.4);
-      forever #3.2 xgmii_tx_clk[x] = ~xgmii_tx_clk[x];
-    end
-  end
+  sys_clocks #(
+      .NG(NG),
+      .NX(NX),
+      .CLK_PERIOD(CLK_PERIOD)
+  ) u_clocks (
+      .clk(clk),
+      .gmii_rx_clk(gmii_rx_clk),
+      .gmii_tx_clk(gmii_tx_clk),
+      .xgmii_rx_clk(xgmii_rx_clk),
+      .xgmii_tx_clk(xgmii_tx_clk)
+  );
 
   // Resets start unknown, as the netlist does
   logic rst_n;

@@ -1,6 +1,7 @@
 -f rtl/wc_gptp.f
 +incdir+dv/system
 +incdir+dv/tb
+dv/system/sys_clocks.sv
 dv/system/sys_axil_master.sv
 dv/system/sys_gmii_src.sv
 dv/system/sys_xgmii_src.sv
