@@ -11,7 +11,9 @@
                                    --record writes this run's kills into kills.tsv
 
 The faults are deliberate test bugs. They are applied to a copy of the tree,
-never to the product files. A survivor named in proofs.tsv counts only when
+never to the product files. Each testbench is elaborated before its first
+run, and a test whose testbench does not build is skipped, never counted as
+a kill. A survivor named in proofs.tsv counts only when
 its equivalence proof, rerun here on the module that holds the line, passes
 against the unmutated RTL; a proof that fails, gives no answer or times out
 fails the row. A survivor named in waivers.tsv is reported as waived on its
@@ -240,9 +242,10 @@ def draw(requests):
     write_table(rows)
 
 
-# Simulator CPU seconds and test runs of each row, for the closing lines
+# Simulator CPU seconds, test runs and tests that did not build of each row, for the closing lines
 spent = {}
 ran = {}
+unbuilt = {}
 
 
 def run_one(row, proof=None, killer=None):
@@ -271,16 +274,9 @@ def run_one(row, proof=None, killer=None):
         if fields and not fields[0].startswith("#") and fields[0] not in known:
             fields[3] = fields[3].split(",")[0]
             tests.append(" ".join(fields))
-    # The build check takes the first testbench of the list whatever the order of the runs,
-    # so a row's outcome does not depend on kills.tsv
-    name, filelist, top = tests[0].split()[:3]
     # The test that killed the row last time goes first, since most rows die on it again
     tests.sort(key=lambda test: test.split()[0] != killer)
     (copy / "mutant_tests.list").write_text("\n".join(tests) + "\n")
-    build = subprocess.run(["tools/sim_build.sh", filelist, top, "build_check.log"], cwd=copy,
-                           capture_output=True, text=True)
-    if build.returncode != 0:
-        return row, "does not build", ""
 
     # An equivalent copy cannot fail a test, so a row with a proof tries the proof before the
     # tests, and runs them only when the proof does not pass
@@ -293,17 +289,30 @@ def run_one(row, proof=None, killer=None):
             return row, "proved", verdict
     # Tests run one at a time and the first failure ends the mutant, since the rest of the
     # list cannot change the outcome. The parallelism is across mutants instead.
+    # Every testbench is elaborated on its own before its first run, so a build error is never
+    # taken for a failed check
+    built = {}
     for count, test in enumerate(tests, 1):
+        name, filelist, top = test.split()[:3]
+        if (filelist, top) not in built:
+            log = f"build_check_{len(built)}.log"
+            built[filelist, top] = subprocess.run(["tools/sim_build.sh", filelist, top, log], cwd=copy,
+                                                  capture_output=True).returncode == 0
+        if not built[filelist, top]:
+            unbuilt.setdefault(row["id"], []).append(name)
+            continue
         result = subprocess.run(["dv/run_tests.sh"], cwd=copy, capture_output=True, text=True,
                                 env={**os.environ, "TEST_LIST": "mutant_tests.list", "BUILD_DIR": "build",
-                                     "JOBS": "1", "TESTS": test.split()[0]})
+                                     "JOBS": "1", "TESTS": name})
         spent[row["id"]] = spent.get(row["id"], 0) + sum(int(word[4:-1]) for word in result.stdout.split()
                                                         if re.fullmatch(r"cpu=\d+s", word))
         ran[row["id"]] = count
         if any(line.startswith("FAIL") for line in result.stdout.splitlines()):
-            return row, "killed", test.split()[0]
+            return row, "killed", name
         if not any(line.startswith("PASS") for line in result.stdout.splitlines()):
-            return row, "not run", test.split()[0]
+            return row, "not run", name
+    if not any(built.values()):
+        return row, "does not build", ""
     return row, "survived", verdict
 
 
@@ -333,6 +342,8 @@ def run(ids):
     with ThreadPoolExecutor(workers) as pool:
         for row, outcome, test in pool.map(lambda r: run_one(r, proofs.get(r["id"]), kills.get(r["id"])), rows):
             kills.pop(row["id"], None)
+            for name in unbuilt.get(row["id"], []):
+                print(f"{row['id']}: does not build in {name}")
             if outcome == "killed":
                 passed += 1
                 kills[row["id"]] = test
@@ -348,8 +359,11 @@ def run(ids):
                 passed += 1
                 print(f"{row['id']}: waived, {waivers[row['id']]}")
             else:
+                # A row that does not build or whose line is gone still fails here, and is taken
+                # out of the table by hand, which the table's rules allow for exactly these two
                 failed += 1
-                print(f"{row['id']}: {outcome.upper()} {row['file']}:{row['line']} {row['old']!r} -> {row['new']!r}")
+                where = " in any of its tests" if outcome == "does not build" else ""
+                print(f"{row['id']}: {outcome.upper()}{where} {row['file']}:{row['line']} {row['old']!r} -> {row['new']!r}")
     if record:
         write_kills(kills)
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
