@@ -134,7 +134,7 @@ module tb_ram_env #(
 endmodule
 
 module tb_ram;
-  localparam int unsigned ENVS = 7;
+  localparam int unsigned ENVS = 9;
 
   logic clk = 1'b0;
   logic done[ENVS];
@@ -190,6 +190,27 @@ module tb_ram;
       .clk   (clk),
       .done  (done[4]),
       .errors(errors[4])
+  );
+
+  // Flop geometries that no macro holds, one too wide and one too deep
+  tb_ram_env #(
+      .TWO_PORT(1'b0),
+      .WORDS   (32),
+      .WIDTH   (64)
+  ) env_sp_32x64 (
+      .clk   (clk),
+      .done  (done[7]),
+      .errors(errors[7])
+  );
+
+  tb_ram_env #(
+      .TWO_PORT(1'b0),
+      .WORDS   (512),
+      .WIDTH   (8)
+  ) env_sp_512x8 (
+      .clk   (clk),
+      .done  (done[8]),
+      .errors(errors[8])
   );
 
   tb_ram_env #(
