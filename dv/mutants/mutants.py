@@ -292,7 +292,7 @@ def run_one(row, proof=None, killer=None):
     # Every testbench is elaborated on its own before its first run, so a build error is never
     # taken for a failed check
     built = {}
-    for count, test in enumerate(tests, 1):
+    for test in tests:
         name, filelist, top = test.split()[:3]
         if (filelist, top) not in built:
             log = f"build_check_{len(built)}.log"
@@ -306,7 +306,7 @@ def run_one(row, proof=None, killer=None):
                                      "JOBS": "1", "TESTS": name})
         spent[row["id"]] = spent.get(row["id"], 0) + sum(int(word[4:-1]) for word in result.stdout.split()
                                                         if re.fullmatch(r"cpu=\d+s", word))
-        ran[row["id"]] = count
+        ran[row["id"]] = ran.get(row["id"], 0) + 1
         if any(line.startswith("FAIL") for line in result.stdout.splitlines()):
             return row, "killed", name
         if not any(line.startswith("PASS") for line in result.stdout.splitlines()):
