@@ -590,15 +590,22 @@ test that killed each row is kept in ``dv/mutants/kills.tsv``, which ``make
 mutants`` rewrites, and it runs first the next time, so a row that is still
 killed by it costs one test run. The file is committed as generated, so a
 clean clone runs the killers first too. With it the 78 rows took 535 CPU
-seconds instead of 800 (two at a time, on a loaded machine). The build check
-of a row elaborates the first testbench of its list, whatever the order of
-the runs, so the record cannot change a row's outcome.
+seconds instead of 800 (two at a time, on a loaded machine).
 
-Note that the build check covers only that first testbench. ``m07`` is
-counted as killed by ``ram_flops``, but that run fails to elaborate, because
-the mutated generate condition picks a RAM macro model that
-``dv/unit/common/tb_ram.f`` does not compile. By the rule above that is no
-kill, and the row is still open.
+Every testbench of a row is elaborated on its own before its first run. A test
+whose testbench does not build is reported as "does not build in" that test
+and skipped, and the row goes on to its next test. A row that builds in none
+of its tests fails as not building, and it is then one of the two kinds of row
+that may leave the table. The record only changes the order of the runs, so it
+cannot change a row's outcome.
+
+For example, ``m07`` makes the single-port RAM wrapper pick the 256 x 32 macro
+model for every geometry that takes no larger macro. The flop build of the RAM
+testbench (``ram_flops``) compiles the macro models, as the product build
+does, and runs the 256 x 32 RAM on that model, which behaves as the flops do.
+The macro build (``ram_macro_models``) also holds two flop geometries that no
+macro holds, 32 x 64 and 512 x 8, and the mutant loses the upper half of every
+32 x 64 word there.
 
 A survivor is accepted in one of two ways:
 

@@ -77,11 +77,6 @@ Open items that are not test failures
   (``doc/verification_coverage.rst``). ``.ci/run`` has not been run end to
   end since, the estimate leaves little margin under 10,000, and
   ``chain_suite`` still sets the end of CI at about half an hour.
-- Mutant ``m07`` is counted as killed by ``ram_flops``, whose run fails to
-  elaborate the mutated ``wc_ram_sp`` (it picks a RAM macro model that
-  ``dv/unit/common/tb_ram.f`` does not compile). A build error should kill
-  nothing, and ``mutants.py`` does not yet tell one from a failed check in a
-  test run.
 - The egress latency is added to the shared one-step correction unscaled by
   the rate ratio. The error is the latency times the rate offset (20 ps for
   100 ns at 200 ppm; the unit test saw 0.57 ns with 600 ns at about
