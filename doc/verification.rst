@@ -607,6 +607,10 @@ The macro build (``ram_macro_models``) also holds two flop geometries that no
 macro holds, 32 x 64 and 512 x 8, and the mutant loses the upper half of every
 32 x 64 word there.
 
+With the build check on every testbench, ``make mutants`` passed all 78 rows
+(73 killed, 5 proved) in 497 CPU seconds and under four minutes, two at a
+time at low priority on a machine at a load of about 12.
+
 A survivor is accepted in one of two ways:
 
 - It is proved. The row is listed in ``dv/mutants/proofs.tsv`` with the module
