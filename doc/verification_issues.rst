@@ -33,24 +33,6 @@ sign-off run, so it is listed and not fixed.
        frame looks about one count late. Run alone after the bring-up, the
        case passes. Not traced further.
 
-Unknown values in the netlist chain test
----------------------------------------
-
-``gate_chain`` fails on the netlist that keeps module ports, which is the one
-``make pnr`` lays out. B's ``m_axis`` outputs of the GMII ports go unknown at
-486.4 us. We traced it to a job slot of ``wc_sync_job`` that has never been
-started. Its ``port``, ``domain`` and generation fields have no reset, which
-breaks the rule that control state is reset. In the RTL the ``if`` conditions
-built from them fall to their false branch, so nothing happens. In the netlist
-they make ``job_stale`` and ``job_record_busy`` unknown, and the reset flop
-``pd_state`` of port 9, domain 0 takes the unknown at 484.99 us and keeps it.
-From there it reaches ``wc_msg`` when the relay burst starts. With every
-netlist flop started at 0, or at random values (one seed), the same netlist
-passes the test, so this is not a synthesis fault. The fix is to reset the
-job's control fields (about 20 flip-flops a job) and run ``gate_chain`` again
-without set start values. It was not made, because the RTL was frozen for the
-sign-off run.
-
 Runs not made
 -------------
 

@@ -47,8 +47,7 @@ page with instance B as the synthesized netlist and A as RTL (test
 ``gate_chain``, file list ``dv/gate/chain_netlist.f``). B relays what A sends
 it, so every relay path the test shows runs through the netlist. ``make pnr``
 runs the same test on the netlist of the layout, which keeps every module's
-ports. On such a netlist the test fails (see the results below and the
-known issues). The netlist's modules are renamed with a suffix, so its top
+ports. The netlist's modules are renamed with a suffix, so its top
 ``wc_gptp_netlist`` sits beside the RTL ``wc_gptp``, and the harness puts it in
 place of the instance that ``WC_GATE_INST`` names. The RTL is unchanged. Every
 register of the netlist starts unknown, and the cells have no delays.
@@ -100,15 +99,13 @@ The same test with both instances as RTL is ``gate_chain_rtl`` of
        of wall time at 64% of one core on a loaded machine. An earlier run of
        the same script call took 1,388 CPU seconds and 25 minutes at 92%, with
        the same results
-   * - run on a netlist of 184,454 cells from ``make synth`` with every
-       module's ports kept, as ``make pnr`` lays out (``make gate-chain``,
-       seed 1)
-     - failed. B relays the first Sync on its nine master ports and sends
-       three of its Follow_Ups, then at 486.4 us its ``m_axis`` outputs go
-       unknown (``tlast`` of port 3 first, then ``tvalid`` of ports 0 to 7),
-       and B sends no frame after that. The unknown-value check reports it
-       first, and the model then finds 70 missing relays and Follow_Ups.
-       1,571 CPU seconds, 25 minutes
+   * - run on the netlist of ``make pnr``, 179,210 cells with every
+       module's ports kept (seed 1)
+     - passed, 200 checks. 1,182 CPU seconds and 17.5 minutes of wall time
+       on a loaded machine. Before the job slots of ``wc_sync_job`` reset
+       their control fields, B's ``m_axis`` outputs went unknown at 486.4 us
+       on such a netlist, because an unreset field of a job slot that was
+       never started made the slot's stale and record-busy flags unknown
    * - the same test with both instances as RTL (``gate_chain_rtl``, run
        alone from the ``make test-long`` list)
      - passed, 282 CPU seconds
@@ -209,40 +206,45 @@ with three threads for synthesis, layout and proofs on a shared machine:
      - Result
      - Wall time
    * - synthesis
-     - 178,177 cells, 22,479 flip-flops, estimated area 31,121.9, core clock
-       met by the estimate with 69 ps to spare
-     - 3.3 minutes
+     - 179,210 cells, 22,479 flip-flops, estimated area 31,176.0, core clock
+       met by the estimate with 70 ps to spare
+     - 3.2 minutes
    * - layout
-     - every net routed, no router DRC violation, no wiring fault; 245,910
+     - every net routed, no router DRC violation, no wiring fault; 246,545
        standard cells and 12 RAM macros, cell area 26,290 um2 in a die of
-       80,024 um2
-     - 20.5 minutes
+       80,136 um2
+     - 13 minutes
    * - setup and hold, WC and BC
      - no negative slack on any of the 21 clocks (table below)
      - with the layout
    * - routed netlist against the synthesized netlist
      - equivalent
-     - 26 s
+     - 16 s
    * - RTL against the synthesized netlist, 13 proofs
-     - every unit equivalent: ``wc_alu`` 17 s, ``wc_bmca`` 44 s, ``wc_csr``
-       20 s, ``wc_lclk`` 13 s, ``wc_msg`` 77 s, ``wc_pdelay`` 45 s,
-       ``wc_port_rx`` 64 s, ``wc_port_tx`` 36 s, ``wc_rx_dispatch`` apart
-       369 s, ``wc_servo`` 15 s, ``wc_sync`` 72 s, ``wc_tio`` 54 s,
-       ``wc_vclk`` 11 s
-     - 14 minutes
+     - every unit equivalent: ``wc_alu`` 11 s, ``wc_bmca`` 29 s, ``wc_csr``
+       13 s, ``wc_lclk`` 6 s, ``wc_msg`` 43 s, ``wc_pdelay`` 23 s,
+       ``wc_port_rx`` 48 s, ``wc_port_tx`` 31 s, ``wc_rx_dispatch`` apart
+       423 s, ``wc_servo`` 11 s, ``wc_sync`` 54 s, ``wc_tio`` 45 s,
+       ``wc_vclk`` 9 s
+     - 12.5 minutes
    * - netlist from unknown state (``tb_gate_reset``)
      - every control and data output known in each of 2,000 core cycles
        after reset
-     - 13 s
+     - 14 s (15 CPU seconds)
    * - chain test with instance B as the netlist (``gate_chain``)
-     - failed as described under the netlist chain test above. B's
-       ``m_axis`` outputs went unknown at 486.4 us, just after B relayed its
-       first Sync, and B sent no Sync after that (39 check and 70 scoreboard
-       errors)
-     - 19 minutes
+     - passed: asCapable of every port of A and B at 273.8 us, 144 relayed
+       corrections checked (88 Follow_Ups and 56 one-step Syncs, two-step and
+       one-step at 1G and 10G), none beyond the model's range, 436 frames
+       decoded by tshark, no unknown bit on a checked output
+     - 17.5 minutes (1,182 CPU seconds)
    * - whole run
-     - failed on the chain test alone, every other step passed
-     - 58 minutes
+     - passed
+     - 47 minutes
+
+A run before it, on the design before the fix of the peer delay responder
+(a Pdelay_Req answered twice when its offer was withdrawn), passed every step
+as well (core setup slack 126.8 ps at WC, chain test 1,243 CPU seconds,
+45 minutes in all).
 
 Worst slack in picoseconds by clock group, at the slow (WC) and fast (BC)
 corners:
@@ -256,27 +258,27 @@ corners:
      - Setup BC
      - Hold BC
    * - ``clk`` (2.222 ns)
-     - 137.9
-     - 142.4
-     - 745.6
-     - 61.7
+     - 133.5
+     - 144.4
+     - 728.3
+     - 65.7
    * - ``gmii_rx_clk_0`` to ``_7`` (8 ns)
-     - 1,746.3
-     - 152.8
-     - 1,997.6
-     - 79.5
+     - 1,613.0
+     - 165.6
+     - 1,937.7
+     - 75.4
    * - ``gmii_tx_clk_0`` to ``_7`` (8 ns)
-     - 1,731.3
-     - 160.6
-     - 1,997.2
-     - 71.9
+     - 1,815.1
+     - 145.7
+     - 2,040.4
+     - 74.8
    * - ``xgmii_rx_clk_0``, ``_1`` (6.4 ns)
-     - 1,756.4
-     - 165.5
-     - 2,004.9
-     - 78.5
+     - 1,747.3
+     - 164.7
+     - 2,006.0
+     - 79.5
    * - ``xgmii_tx_clk_0``, ``_1`` (6.4 ns)
-     - 1,568.1
-     - 163.0
-     - 2,080.4
-     - 68.2
+     - 1,617.6
+     - 141.1
+     - 2,090.0
+     - 63.3

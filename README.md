@@ -119,8 +119,8 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 |---|---|---|---|
 | Flip-flops, whole design | fewer than 25,000 | 22,479, every module keeping its ports | `make synth` |
 | Multiplier arrays | one | one, the hand-built array in `wc_alu_mul` | `make synth` |
-| Core clock | 450 MHz (2.222 ns) | met by the estimate with 69 ps; after routing, setup slack 137.9 ps at WC | `make synth`, `make pnr` |
-| GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,568 ps at WC | `make pnr` |
+| Core clock | 450 MHz (2.222 ns) | met by the estimate with 70 ps; after routing, setup slack 133.5 ps at WC | `make synth`, `make pnr` |
+| GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,613 ps at WC | `make pnr` |
 | Port units' flip-flops | 400 GMII and 800 XGMII receive, 550 transmit | `wc_port_rx` 4,566 and `wc_port_tx` 5,146 over the ten ports (allocations 4,800 and 5,500) | `make synth` |
 | Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_msg` 2,069 (2,000), `wc_csr` 1,773, `wc_bmca` 1,464, `wc_tio` 1,440, `wc_alu` 1,347, `wc_sync` 1,204 (1,200), `wc_rx_dispatch` 975, `wc_vclk` 936, `wc_pdelay` 739, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
 | Relayed correction against the reference model | within 1 ns | within 1 ns on all 863 relayed Follow_Ups of `chain_suite` (198 negative incoming corrections) and on the 2,361 relayed Follow_Ups and 1,385 one-step Syncs of `onestep_suite` but one Sync at B, 1.127 ns beyond the model's range (`onestep_fallback_load`, a known issue) | `make test-top` (`chain_suite`, `onestep_suite`) |
@@ -135,12 +135,12 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Mutants | 30, at most two waived | 78 rows: 73 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
 | Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 95.5% of lines and 92.0% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded). In the CI run the coverage step first stopped on `formal_slot` seed 2, which fails under Verilator only; it was listed, and the report step run again on the same data gave the verdict met | `make coverage` |
 | CI time | half an hour on eight cores, under 10,000 CPU seconds | not met in the last full run: 10,877 CPU seconds and 34 minutes in a clean clone with an empty HOME (`make test-top` 4,430, coverage builds and runs 4,214, mutants 1,089, proofs 1,083). The changes since, measured step by step, give an estimate of about 9,800 CPU seconds, with `chain_suite` still setting the end at about half an hour, not yet confirmed by a full run (`doc/verification_coverage.rst`) | `.ci/run` |
-| Layout, whole design | every net routed, no router DRC violation | met: 245,910 standard cells and 12 RAM macros, cell area 26,290 um2 in a die of 80,024 um2, 0 DRC violations | `make pnr` |
-| Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 137.9 ps (WC) and 745.6 ps (BC), hold 142.4 ps and 61.7 ps | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 26 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (11 to 77 s, `wc_rx_dispatch` apart in 369 s) | `make pnr` |
+| Layout, whole design | every net routed, no router DRC violation | met: 246,545 standard cells and 12 RAM macros, cell area 26,290 um2 in a die of 80,136 um2, 0 DRC violations | `make pnr` |
+| Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 133.5 ps (WC) and 728.3 ps (BC), hold 144.4 ps and 65.7 ps | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 16 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (6 to 54 s, `wc_rx_dispatch` apart in 423 s) | `make pnr` |
 | Synthesized netlist from unknown state | every control output known after reset | every output known in each of 2,000 core cycles after reset | `make pnr` |
-| Synthesized netlist, one top-level test | passes | not met: `gate_chain` (B as the netlist, A as RTL, 833 us) fails on the netlist that keeps module ports, B's `m_axis` going unknown at 486.4 us; it passed on a netlist without kept ports of the design as it was before the one-step mode per Sync (1,388 CPU seconds, 25 minutes) | `make pnr`, `make gate-chain` |
-| `make pnr` as a whole | passes | failed on the netlist chain test alone, every other step passed (58 minutes, three threads) | `make pnr` |
+| Synthesized netlist, one top-level test | passes | passed: `gate_chain`, B as the netlist and A as RTL, asCapable, two-step and one-step relay at 1G and 10G, 144 corrections within the model, 436 frames decoded by tshark, no unknown output bit (1,182 CPU seconds, 17.5 minutes) | `make pnr`, `make gate-chain` |
+| `make pnr` as a whole | passes | passed, every step, in 47 minutes on three threads (`doc/verification_signoff.rst`) | `make pnr` |
 
 Release 1.0 is not declared: `make pnr` does not pass as a whole, two design
 faults found by the new top-level cases are open, and the items below are
@@ -154,8 +154,6 @@ are listed in `dv/known_issues.list`.
 - `onestep_fallback_load`: B relays one Sync received on XGMII in lane 4 after
   a short gap with a correction 1.13 ns below the model's range (its ingress
   timestamp looks one count late).
-- `gate_chain`: the netlist chain test fails on the netlist that keeps module
-  ports, which is the one laid out, so `make pnr` fails.
 - The one-step long forms other than `onestep_enable_writes_long` and
   `onestep_fallback_load_long`, the long network forms and the single chain
   runs of `make test-long` were not rerun on this design.
