@@ -23,7 +23,13 @@ module tb_port_rx #(
     #(CORE_PS / 3);
     forever #(CORE_PS / 2) clk = ~clk;
   end
-  initial forever #(RX_PS / 2) rx_clk = ~rx_clk;
+  // The receive clock may start late (+rx_phase, in ps) to move its edges against the core's
+  initial begin
+    int phase = 0;
+    void'($value$plusargs("rx_phase=%d", phase));
+    #(phase);
+    forever #(RX_PS / 2) rx_clk = ~rx_clk;
+  end
 
   // Resets assert after time zero, so the random start state sees the edge
   initial begin
@@ -111,6 +117,7 @@ module tb_port_rx #(
     bit may_drop;
     bit may_cut;
     longint stamp_edge = -1;
+    int idle_before = -1;
 
     function int length();
       return bytes.size();
@@ -292,6 +299,8 @@ module tb_port_rx #(
   int frames_cut = 0;
   int last_cut_words = -1;
   int worst_ts_error = 0;
+  bit exact_stamps = 1'b0;
+  int stamps_checked = 0;
 
   always @(posedge clk) begin
     if (hold_cycles > 0) hold_cycles <= hold_cycles - 1;
@@ -360,6 +369,12 @@ module tb_port_rx #(
         end
         begin
           int difference = ts_error(f, t.ts_count);
+          if (exact_stamps && difference != 0) begin
+            $error("frame %0d (lane %0d, %0d idle bytes before it): count %0d, %0d from the count at the first synchronizer flop",
+                   f.id, f.start_lane, f.idle_before, t.ts_count, difference);
+            errors++;
+          end
+          stamps_checked++;
           if (difference < 0) difference = -difference;
           if (difference > worst_ts_error) worst_ts_error = difference;
         end
@@ -430,8 +445,8 @@ module tb_port_rx #(
         errors++;
       end
     end
-    $display("frames received %0d, cut %0d, worst timestamp error %0d count(s)", frames_received,
-             frames_cut, worst_ts_error);
+    $display("frames received %0d, cut %0d, stamps checked %0d, worst timestamp error %0d count(s)",
+             frames_received, frames_cut, stamps_checked, worst_ts_error);
     if (frames_received == 0) begin
       $error("no frame received");
       errors++;
@@ -545,6 +560,46 @@ module tb_port_rx #(
     end
   endtask
 
+  // Timestamp sweep. Every stamp must be exactly the count that the first synchronizer flop
+  // took two receive edges before the edge that samples the first destination address byte
+  // (the SFD on GMII). The core and receive edges never coincide in this testbench, so no
+  // neighbouring count is allowed. Each probe frame follows a frame whose length is picked so
+  // that exactly `gap` idle characters (the terminate not counted) lie between the two, and
+  // the phase of the receive clock against the core clock moves by 266 ps every word.
+  task automatic send_after_gap(input rx_frame probe, input int gap);
+    rx_frame earlier;
+    int length = $urandom_range(64, 200);
+    int earlier_lane = lane_pick();
+    if (XGMII) length += (probe.start_lane - earlier_lane - 9 - length - gap) & 7;
+    earlier = make_frame(length, $urandom_range(0, 1), 1, earlier_lane);
+    earlier.may_cut = probe.may_cut;
+    earlier.may_drop = probe.may_drop;
+    send(earlier, gap);
+    probe.idle_before = gap;
+    send(probe, XGMII ? 0 : min_gap());
+  endtask
+
+  task automatic test_stamps();
+    exact_stamps = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      wait_line_idle();
+      ready_percent = (round % 3 == 2) ? 40 : 100;
+      for (int gap = XGMII ? 0 : min_gap(); gap <= 40; gap++) begin
+        for (int lane = 0; lane < 8; lane += 4) begin
+          rx_frame probe;
+          if (!XGMII && lane != 0) continue;
+          probe = make_frame($urandom_range(64, 110), 1, 1, lane);
+          // A slow core backs the FIFO up, which may cut or drop frames whole
+          probe.may_cut = ready_percent < 100;
+          probe.may_drop = ready_percent < 100;
+          send_after_gap(probe, gap);
+        end
+      end
+      // Idle words between rounds move the word boundary against the core clock
+      send(make_frame(64, 0, 1, lane_pick()), min_gap() + $urandom_range(0, 40));
+    end
+  endtask
+
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "traffic";
@@ -553,6 +608,7 @@ module tb_port_rx #(
       "traffic": test_traffic();
       "fifo_hold": test_fifo_hold();
       "resets": test_resets();
+      "stamps": test_stamps();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish_test();
