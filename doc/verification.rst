@@ -162,7 +162,10 @@ which also holds the design to the one-count rule of the port units.
 
 The scoreboard checks every relayed Follow_Up against the range the model gives
 over those predictions and over the last two peer-delay exchanges (the lookup
-may see either), with 1 ns of tolerance. For neighborRateRatio the model also
+may see either), with 1 ns of tolerance. While the last exchange is being
+published, a lookup can return its new rate with the meanLinkDelay of the one
+before (peer delay specification, Lookups), so the model takes that pair as
+well. For neighborRateRatio the model also
 pairs an exchange with the two before its predecessor, because the design
 compares with the last exchange it found valid and an exchange it lost can look
 valid from the pins. A bias of 1.2 ns moved into the model makes ``fup_corner``

@@ -828,11 +828,19 @@ package wc_model_pkg;
       predict(inst, s.port, DIR_RX, s.t_pin, s.lane, in_lo, in_hi);
       predict(inst, port, DIR_TX, r.t_pin, r.lane, out_lo, out_hi);
 
-      // The lookup may see the last or the one before it, depending on when the exchange ended
-      for (int k = n - 1; k >= 0 && k >= n - 2; k--) begin
-        real mld_lo, mld_hi, rate_lo, rate_hi, low, high, error, rate_error;
+      // The lookup may see the last exchange or the one before it, depending on when the last
+      // one ended. While the last one is being published, the lookup may also return its new
+      // rate with the meanLinkDelay of the one before (peer delay specification, Lookups).
+      for (int pair = 0; pair < 3; pair++) begin
+        int rate_k = pair == 1 ? n - 2 : n - 1;
+        int delay_k = pair == 0 ? n - 1 : n - 2;
+        real mld_lo, mld_hi, rate_lo, rate_hi, other_lo, other_hi, low, high, error, rate_error;
         longint r_lo, r_hi;
-        if (!exchange_terms(inst, s.port, k, mld_lo, mld_hi, rate_lo, rate_hi)) continue;
+        if (delay_k < 0) continue;
+        if (!exchange_terms(inst, s.port, rate_k, mld_lo, mld_hi, rate_lo, rate_hi)) continue;
+        if (delay_k != rate_k
+            && !exchange_terms(inst, s.port, delay_k, mld_lo, mld_hi, other_lo, other_hi))
+          continue;
         r_lo = sat32(s.rate_offset + longint'($floor(rate_lo)) - 2);
         r_hi = sat32(s.rate_offset + longint'($ceil(rate_hi)) + 2);
         low = relay_correction(s.fup_correction, mld_lo, rate_hi, r_lo, out_lo - in_hi);
