@@ -158,7 +158,12 @@ possible latencies, and once a port direction has two samples the model
 predicts every timestamp of it as one value, or two neighbouring counts when
 the edge falls close to a count boundary. A reported timestamp that is not
 LocalClock plus the lane term, or that falls outside the window, is an error,
-which also holds the design to the one-count rule of the port units.
+which also holds the design to the one-count rule of the port units. The
+receive unit tests ``rx_gmii_stamps``, ``rx_xgmii_stamps`` and
+``rx_xgmii_stamps_phase`` are stricter. Their clocks never share an edge, so
+every stamp must be exactly the count that the first synchronizer flop took,
+over both start lanes, idle gaps of 0 to 40 bytes, two start phases of the
+receive clock and a core that reads at 40 percent.
 
 The scoreboard checks every relayed Follow_Up against the range the model gives
 over those predictions and over the last two peer-delay exchanges (the lookup
@@ -170,8 +175,8 @@ pairs an exchange with the two before its predecessor, because the design
 compares with the last exchange it found valid and an exchange it lost can look
 valid from the pins. A bias of 1.2 ns moved into the model makes ``fup_corner``
 fail on most relayed Follow_Ups, which shows that the check bites at that
-level. The widest range seen so far is
-5.6 ns, and most are far narrower. It also measures the time error of every hop, as described above.
+level. The widest range in ``onestep_suite`` (``make test-top``) is 8.9 ns,
+and most are far narrower. It also measures the time error of every hop, as described above.
 
 Frame checks
 ------------

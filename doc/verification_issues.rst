@@ -6,11 +6,11 @@ a line and a reason each, where they do not fail ``make test``. This page
 gives the detail behind that list and the open items that are not test
 failures. The README keeps one line for each.
 
-Design faults found and not yet fixed
--------------------------------------
+Design fault found and not yet fixed
+------------------------------------
 
-Both were found by top-level cases after the design was frozen for the
-sign-off run, so they are listed and not fixed.
+This one was found by a top-level case after the design was frozen for the
+sign-off run, so it is listed and not fixed.
 
 .. list-table::
    :header-rows: 1
@@ -19,19 +19,6 @@ sign-off run, so they are listed and not fixed.
      - Stimulus
      - Expected
      - Seen
-   * - ``onestep_fallback_load`` (``onestep_suite``)
-     - One-step Syncs of four domains reach A within 1 us, Pdelay on every
-       port and maximum-size frames on every port. B receives A's two-step
-       Sync of domain 1 on XGMII port 8, starting in lane 4 after 24 idle
-       bytes.
-     - Every relayed correction within 1 ns of the reference model, and a
-       receive timestamp within half a count of its fixed latency (ports
-       specification, Port latencies).
-     - B's Follow_Ups of that one Sync carry a correction 1.13 ns below the
-       model's range on six ports. The other domains of the round and every
-       later relay are within the model, so the ingress timestamp of that
-       frame looks about one count late. Run alone after the bring-up, the
-       case passes. Not traced further.
    * - ``onestep_fallback_load_long``
      - B relays one-step and two-step Syncs of four domains to its port 7
        while the partner on that port sends Pdelay_Req.

@@ -121,7 +121,7 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,568 ps at WC | `make pnr` |
 | Port units' flip-flops | 400 GMII and 800 XGMII receive, 550 transmit | `wc_port_rx` 4,566 and `wc_port_tx` 5,146 over the ten ports (allocations 4,800 and 5,500) | `make synth` |
 | Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_msg` 2,069 (2,000), `wc_csr` 1,773, `wc_bmca` 1,464, `wc_tio` 1,440, `wc_alu` 1,347, `wc_sync` 1,204 (1,200), `wc_rx_dispatch` 975, `wc_vclk` 936, `wc_pdelay` 739, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
-| Relayed correction against the reference model | within 1 ns | within 1 ns on all 863 relayed Follow_Ups of `chain_suite` (198 negative incoming corrections) and on the 2,361 relayed Follow_Ups and 1,385 one-step Syncs of `onestep_suite` but one Sync at B, 1.127 ns beyond the model's range (`onestep_fallback_load`, a known issue) | `make test-top` (`chain_suite`, `onestep_suite`) |
+| Relayed correction against the reference model | within 1 ns | within 1 ns on all 863 relayed Follow_Ups of `chain_suite` (198 negative incoming corrections) and on the 2,361 relayed Follow_Ups and 1,385 one-step Syncs of `onestep_suite` (worst 0.017 ns beyond the model's range) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Relay latency to idle master ports | 1.5 us | within 1.5 us on every idle port (`latency` case of `chain_suite`, `onestep_latency` case of `onestep_suite`) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Core share of a one-step relay to nine ports | 0.44 us | worst 418.0 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-top` (`onestep_latency`) |
 | Time error per hop at the egress pins | 10 ns | worst 3.65 ns at A and 3.50 ns for B's hop (`chain_suite`), 4.37 ns and 3.39 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-top` (`chain_suite`, `onestep_suite`) |
@@ -140,8 +140,8 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Synthesized netlist, one top-level test | passes | not met: `gate_chain` (B as the netlist, A as RTL, 833 us) fails on the netlist that keeps module ports, B's `m_axis` going unknown at 486.4 us; it passed on a netlist without kept ports of the design as it was before the one-step mode per Sync (1,388 CPU seconds, 25 minutes) | `make pnr`, `make gate-chain` |
 | `make pnr` as a whole | passes | failed on the netlist chain test alone, every other step passed (58 minutes, three threads) | `make pnr` |
 
-Release 1.0 is not declared: `make pnr` does not pass as a whole, two design
-faults found by the new top-level cases are open, and the items below are
+Release 1.0 is not declared: `make pnr` does not pass as a whole, a design
+fault found by a new top-level case is open, and the items below are
 listed.
 
 ## Known issues
@@ -149,9 +149,6 @@ listed.
 Each line is detailed in `doc/verification_issues.rst`, and the failing tests
 are listed in `dv/known_issues.list`.
 
-- `onestep_fallback_load`: B relays one Sync received on XGMII in lane 4 after
-  a short gap with a correction 1.13 ns below the model's range (its ingress
-  timestamp looks one count late).
 - `onestep_fallback_load_long`: B answered one Pdelay_Req with two
   Pdelay_Resp while relaying four domains' Syncs to that port.
 - `gate_chain`: the netlist chain test fails on the netlist that keeps module
