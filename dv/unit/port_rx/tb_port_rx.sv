@@ -25,8 +25,8 @@ module tb_port_rx #(
   end
   // The receive clock may start late (+rx_phase, in ps) to move its edges against the core's
   initial begin
-    int phase = 0;
-    void'($value$plusargs("rx_phase=%d", phase));
+    int phase;
+    if (!$value$plusargs("rx_phase=%d", phase)) phase = 0;
     #(phase);
     forever #(RX_PS / 2) rx_clk = ~rx_clk;
   end
