@@ -495,6 +495,106 @@ from the port path latencies:
 
 The tests that fail are listed in ``dv/known_issues.list`` with their reason.
 
+Long forms
+~~~~~~~~~~
+
+The one-step long forms of ``make test-long`` were run on the design with
+one-step transmit, one test a run on seed 1 and two runs at a time, beside
+other work that kept the machine's load average between 21 and 41 on its eight
+cores. CPU time is as the test script reports it, and the wall time is that
+of the run. ``onestep_fallback_load_long`` was not run again here, because its
+failure is being traced (see ``dv/known_issues.list``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 10 46
+
+   * - Run
+     - CPU s
+     - Wall s
+     - Result
+   * - ``onestep_long``
+     - 244
+     - 351
+     - passed, 190 checks
+   * - ``onestep_rollover_long``
+     - 322
+     - 427
+     - passed, 153 checks, 18 residences across a second
+   * - ``onestep_behind_frame_long``
+     - 214
+     - 395
+     - passed, 117 checks
+   * - ``onestep_latency_long``
+     - 189
+     - 311
+     - passed, 171 checks, core share at most 419.6 ns
+   * - ``onestep_domains_long``
+     - 194
+     - 265
+     - failed, first check: ROLE_D1 of A is 45559, expected 55559
+   * - ``onestep_core_reset_long``
+     - 271
+     - 425
+     - failed, first check: inst 1 port 0 never relayed upstream Sync seq 0
+       of domain 0 received at 1016930.9 ns
+   * - ``onestep_gm_change_long``
+     - 207
+     - 256
+     - passed, 127 checks
+   * - ``onestep_link_down_long``
+     - 306
+     - 373
+     - passed, 192 checks
+   * - ``onestep_reset_tx_long``
+     - 285
+     - 389
+     - passed, 163 checks
+   * - ``onestep_reset_rx_long``
+     - 370
+     - 551
+     - passed, 146 checks
+   * - ``onestep_bad_fcs_long``
+     - 227
+     - 389
+     - passed, 97 checks
+   * - ``onestep_sequence_ids_long``
+     - 350
+     - 553
+     - passed, 177 checks
+   * - ``onestep_late_load_long``
+     - 339
+     - 600
+     - failed, first check: inst 0 port 8 never relayed upstream Sync seq 0
+       of domain 1 received at 490102.4 ns
+   * - ``onestep_latency_writes_long``
+     - 328
+     - 444
+     - passed, 11,990 checks
+   * - ``onestep_enable_writes_long``
+     - 434
+     - 436
+     - passed, 872 checks
+
+The fifteen runs took 4,280 CPU seconds and 52 minutes. In the twelve that
+passed, 1,629 one-step Syncs were checked at the pins with no fallback, every
+relayed correction was within the model's range (widest 8.904 ns), the worst
+hop error was 3.88 ns at A and 3.74 ns for B's hop alone, and tshark decoded
+every frame.
+
+The three failures come from runs in which the case follows the bring-up
+directly. Each of these cases passes in ``onestep_suite``, where other cases
+come first, and none of them was traced:
+
+* ``onestep_domains_long`` reads A's port 8 (the port to B) as disabled in
+  domains 1 to 3 at 489.9 us, where master is expected, and A relays no
+  Sync of those domains to B during the case;
+* ``onestep_late_load_long`` sees the same on domain 1, whose 16 Syncs never
+  leave A's port 8, while every other relay matches the model;
+* in ``onestep_core_reset_long``, B is reset, recalibrated at 1015.6 us, and
+  then relays the first domain-0 Sync after that (received 1.3 us later) on
+  none of its nine master ports.
+
 Coverage
 --------
 

@@ -41,6 +41,42 @@ sign-off run, so they are listed and not fixed.
        requestingPortIdentity leaves 0.7 us after the first follow-up, with no
        second follow-up. One of twelve rounds showed it.
 
+One-step long forms run alone
+-----------------------------
+
+These three long forms fail when the case follows the bring-up directly (seed
+1, design with one-step transmit). Their cases pass in ``onestep_suite``,
+where other cases come first. None of them has been traced, so a testbench
+cause (a settling time that the single run lacks) is not ruled out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``onestep_domains_long``
+     - Right after the bring-up (489.9 us), Syncs of domains 0 to 3 reach A
+       on ports 0 to 3 at once, six rounds.
+     - A's port 8 is master in all four domains (the slave port of domain d
+       is port d), and each Sync is relayed on A's nine master ports.
+     - ``ROLE_D1`` to ``ROLE_D3`` of A read port 8 as disabled (``45559``
+       where ``55559`` is expected), and no Sync of domains 1 to 3 leaves
+       A's port 8 during the case.
+   * - ``onestep_late_load_long``
+     - Right after the bring-up, domain 0 and domain 1 Syncs meet at A with
+       the second later by 0 to 240 ns, 16 rounds.
+     - Every Sync relayed on A's master ports.
+     - None of the 16 domain-1 Syncs leaves A's port 8 (the port to B).
+       Every other relay matches the model.
+   * - ``onestep_core_reset_long``
+     - B's core is reset in mid-traffic, and B is recalibrated at 1015.6 us.
+     - The next domain-0 Sync that B receives is relayed on its nine master
+       ports.
+     - The Sync received at 1016.9 us leaves none of them. Later Syncs are
+       relayed.
+
 Unknown values in the netlist chain test
 ---------------------------------------
 
@@ -62,12 +98,10 @@ sign-off run.
 Runs not made
 -------------
 
-- The long forms of the one-step chain tests (``make test-long``) have not
-  been run since one-step transmit was built, apart from
-  ``onestep_enable_writes_long`` (passed) and ``onestep_fallback_load_long``
-  (failed, above). Each needs a bring-up of its own, and together they did
-  not fit the CPU time we had. Their short forms are cases of
-  ``onestep_suite``.
+- Every one-step long form of ``make test-long`` has been run on the design
+  with one-step transmit (see the verification page, Long forms). Twelve
+  passed and the three above failed. ``onestep_fallback_load_long`` was not
+  run again.
 - The long forms of the network tests (``make test-net``) and the single
   runs of ``make test-long`` were not rerun on the design with one-step
   transmit, for the same reason.
