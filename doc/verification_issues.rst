@@ -95,3 +95,36 @@ Open items that are not test failures
   2,069 flip-flops against its allocation of 2,000 and ``wc_sync`` 1,204
   against 1,200 (``make synth``). The reasons are in the allocation table of
   the architecture page.
+- The receive dispatch may withdraw an offer and make it again later. Two
+  effects of that are specified and not tested. A one-step Sync is queued
+  for relay at its first look, before it is taken, so if its port goes down
+  while the offer is away, the dispatch drops the frame and the two-step
+  ports have sent a Sync whose Follow_Up never comes (the downstream
+  receipt timeout ends it). A write of the domain number between the two
+  looks can move the frame to another domain. In ``wc_bmca``, another slave
+  port's Announce can replace the kept path-trace stream while a slave
+  Announce is away, and the path refresh then falls to "unchanged" for one
+  Announce interval.
+- A Pdelay_Req whose offer keeps being withdrawn while the peer delay RAM or
+  its transmit register is busy is answered late, and no bound on that delay
+  is shown. A job dropped on a withdrawal leaves the words it wrote before
+  the take, which no step reads before a later message rewrites them (by
+  reading of the unit, no test aims at it).
+- A lookup of the peer delay unit can return the new neighborRateRatio with
+  the meanLinkDelay of the exchange before (peer delay specification,
+  Lookups), so a relay can carry a delay one exchange old. In
+  ``onestep_fallback_load`` the two exchanges differed by 1.1 ns. The model
+  accepts that pair. Publishing the two values as one word would remove it.
+- The receive unit tests written before ``rx_gmii_stamps`` and
+  ``rx_xgmii_stamps`` accept a stamp one count off. Only those two hold every
+  stamp to the exact count.
+- ``mutants.py`` checks that a row builds with a separate elaboration of each
+  testbench, without the run's own options (random initial state,
+  plusargs), so a build error that only those options raise would still
+  count as a kill. Mutant m07 is caught only by the RAM macro build of
+  ``tb_ram``, since in a flop build the mutated wrapper behaves alike for
+  every size a macro holds.
+- ``tb_sync`` and ``tb_msg`` read a few signals inside the RTL to time their
+  withdrawal and load cases, and ``tb_msg`` has eight declarations used
+  before they are declared, which slang rejects. CI runs slang on the RTL
+  only.
