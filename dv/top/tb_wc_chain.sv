@@ -1056,7 +1056,9 @@ module tb_wc_chain;
   // Four domains' Syncs arrive on four ports of A at once, each with nine one-step master ports
   task automatic onestep_domains();
     int count = scaled(3, 6);
-    int one_step_before = one_step_total(0);
+    int one_step_before;
+    wait_chain_domains();
+    one_step_before = one_step_total(0);
     // Effective roles of A first: every neighbor has said it is gPTP-capable in each domain
     for (int d = 0; d < 4; d++) begin
       logic [31:0] value, expected = '0;
@@ -1087,6 +1089,7 @@ module tb_wc_chain;
   task automatic onestep_late_load();
     int rounds = scaled(8, 16);
     real skew = cable_delay[0][0] + 0.5 * cable_asymmetry[0][0] - cable_delay[0][1] - 0.5 * cable_asymmetry[0][1];
+    wait_chain_domains();
     for (int k = 0; k < rounds; k++) begin
       real offset = 240.0 * k / (rounds - 1) + skew;
       fork
