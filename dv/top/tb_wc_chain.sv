@@ -1413,8 +1413,45 @@ module tb_wc_chain;
     for (int p = 0; p < NP; p++) sb.exclude(0, p, start - 5000.0, $realtime);
     sb.exclude(1, CHAIN_PORT, start - 5000.0, $realtime);
     sb.relay_check_from = $realtime;
+    expect_late_restart();
     run_syncs(scaled(2, 3), 30us);
     case_end(scaled(2, 3) * 18);
+  endtask
+
+  // A's sequenceIds start again at 0 after its core reset. Run without the earlier cases, B's
+  // last Sync from A was a one-step Sync 0, and by the one-step receive rules B discards the next
+  // Sync 0 as late once its relay is cleared, so we wait out B's receipt timeout and check that.
+  task automatic expect_late_restart();
+    sync_record held = null;
+    logic [31:0] timeouts, log_interval, discards_before, discards_after;
+    real receipt_timeout, sent;
+    for (int k = 0; k < sb.upstream[1].size(); k++)
+      if (sb.upstream[1][k].port == CHAIN_PORT && sb.upstream[1][k].domain == 0) held = sb.upstream[1][k];
+    if (held == null || held.two_step || held.seq != 0) return;
+
+    // Receipt timeout of B's slave port, with margin for B's oscillator and the timer sweep
+    b.read_reg(16'h0058, timeouts);
+    b.read_reg(16'h0404 + 16'(16 * 4 * CHAIN_PORT), log_interval);
+    receipt_timeout = timeouts[7:0] * 1.0e9 * 2.0 ** $signed(log_interval[7:0]);
+    if ($realtime < held.t_pin + receipt_timeout + 20000.0) #(held.t_pin + receipt_timeout + 20000.0 - $realtime);
+
+    // Sync discards of B's port 8
+    b.read_reg(16'h1000 + 16'(4 * (24 * CHAIN_PORT + 16)), discards_before);
+    sent = $realtime;
+    for (int p = 0; p < NP; p++) if (p != CHAIN_PORT) sb.exclude(1, p, sent, 1.0e30);
+    `GM.send_sync();
+    #10us;
+    expect_discard(1, int'(wc_pkg::RSN_FUP_LATE), T_SYNC, CHAIN_PORT);
+    b.read_reg(16'h1000 + 16'(4 * (24 * CHAIN_PORT + 16)), discards_after);
+    check(discards_after - discards_before == 1,
+          $sformatf("B counted %0d Sync discards on port %0d for A's first Sync after the reset",
+                    discards_after - discards_before, CHAIN_PORT));
+    #20us;
+    for (int p = 0; p < NP; p++)
+      if (p != CHAIN_PORT) begin
+        check(b.tx_sync_flags(p, sent) < 0, $sformatf("B relayed A's first Sync after the reset on port %0d", p));
+        sb.exclude(1, p, sent, $realtime);
+      end
   endtask
 
   // Domain grandmasters on A's ports 1 to 3 send one-step or two-step Syncs
