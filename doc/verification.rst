@@ -253,6 +253,13 @@ port's one-step bit is cleared), ``onestep_recovery`` (DR-11: one-step
 resumes on every port after the link-down and reset cases) and the three
 cases at the end of the table below.
 
+Port 8 of A and B is capable in domains 1 to 3 only once the neighbor's
+gPTP-capable Signaling has arrived, about one signaling interval (2^-10 s)
+after the domains are enabled. The bring-up ends before that, so the cases
+that use those domains (``onestep_domains``, ``onestep_late_load``,
+``onestep_fallback_load`` and ``onestep_enable_writes``) first wait for the
+roles of port 8, and each of them can run alone.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 44 40
@@ -368,7 +375,10 @@ cases at the end of the table below.
      - A's core reset while a one-step Sync waits in the MAC of port 2 behind a
        maximum-size frame. It must leave with twoStepFlag set (no Follow_Up can
        follow, since the core is in reset). A relays again after it is
-       configured.
+       configured. Run without the earlier cases, B's last Sync from A is a
+       one-step Sync 0, the sequenceId A starts from again, so B must discard
+       A's first Sync after the reset as late and relay it nowhere. The case
+       then waits out B's Sync receipt timeout and checks that discard first.
      - DR-7, core part
    * - ``onestep_gm_change``
      - A's slave port moves to port 1 and back while a one-step Sync waits in

@@ -11,9 +11,11 @@ Runs not made
 
 - The long forms of the one-step chain tests (``make test-long``) have not
   been run since one-step transmit was built, apart from
-  ``onestep_enable_writes_long`` and ``onestep_fallback_load_long`` (both
-  passed). Each needs a bring-up of its own, and together they did not fit
-  the CPU time we had. Their short forms are cases of
+  ``onestep_enable_writes_long``, ``onestep_fallback_load_long``,
+  ``onestep_domains_long``, ``onestep_late_load_long`` and
+  ``onestep_core_reset_long`` (all passed on seed 1, the last three with 302,
+  391 and 459 CPU seconds). Each needs a bring-up of its own, and together
+  they did not fit the CPU time we had. Their short forms are cases of
   ``onestep_suite``.
 - The long forms of the network tests (``make test-net``) and the single
   runs of ``make test-long`` were not rerun on the design with one-step

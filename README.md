@@ -151,9 +151,11 @@ listed.
 Each line is detailed in `doc/verification_issues.rst`, and the failing tests
 are listed in `dv/known_issues.list`.
 
-- The one-step long forms other than `onestep_enable_writes_long` and
-  `onestep_fallback_load_long`, the long network forms and the single chain
-  runs of `make test-long` were not rerun on this design.
+- The one-step long forms other than `onestep_enable_writes_long`,
+  `onestep_fallback_load_long`, `onestep_domains_long`,
+  `onestep_late_load_long` and `onestep_core_reset_long`, the long network
+  forms and the single chain runs of `make test-long` were not rerun on this
+  design.
 - CI took 10,877 CPU seconds against its budget of 10,000 in its last full
   run. The estimate after the changes since is about 9,800, which leaves
   little margin for a slower machine, and `chain_suite` (30 minutes) still
