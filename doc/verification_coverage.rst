@@ -392,8 +392,9 @@ minutes, but it was not kept. It adds about 130 CPU seconds, and in that run
 with the cover points bound in, ``chain_suite`` sampled two bins
 (``fup_early`` and ``fup_duplicate``) and the reset half none, so no
 ``reset_cg`` bin came from the chain's resets. ``onestep_core_reset`` run
-alone after the bring-up sampled no ``reset_cg`` bin either (it also failed
-alone, because it relies on the cases ahead of it). Which run gave the core
+alone after the bring-up sampled no ``reset_cg`` bin either. That run failed
+then, because the case relied on the cases ahead of it, and it has passed
+alone since (seed 1, 492 CPU seconds without the cover points). Which run gave the core
 reset bin in the last verdict is not known, so the split could turn the
 verdict to missed.
 
