@@ -94,3 +94,11 @@ Open items that are not test failures
   withdrawal and load cases, and ``tb_msg`` has eight declarations used
   before they are declared, which slang rejects. CI runs slang on the RTL
   only.
+- A one-step Sync whose sequenceId equals that of the last Sync the domain
+  held is taken as a second look at a withdrawn offer and discarded, even
+  after a receipt timeout (sync relay specification, One-step receive). So
+  when an upstream bridge restarts its sequenceIds at 0 right after sending
+  Sync 0, its first Sync after the restart is lost. ``onestep_core_reset``
+  checks that discard (``RSN_FUP_LATE``). The ``RSN_FUP_DUPLICATE`` arm,
+  inside the receipt timeout, is not tested at the top level, and the
+  reference model does not know the rule.
