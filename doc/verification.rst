@@ -595,6 +595,63 @@ come first, and none of them was traced:
   then relays the first domain-0 Sync after that (received 1.3 us later) on
   none of its nine master ports.
 
+The two-step long forms were then run in the same way, as CPU time allowed
+before the end of our window. Every one that ran passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 10 46
+
+   * - Run
+     - CPU s
+     - Wall s
+     - Result
+   * - ``e2e_long`` (seed 1)
+     - 790
+     - 764
+     - passed, 151 checks
+   * - ``e2e_randinit_long`` (seed 3)
+     - 453
+     - 301
+     - passed, 151 checks
+   * - ``latency_long``
+     - 448
+     - 291
+     - passed, 115 checks, idle relay latency at most 0.80 us (1G to 1G)
+   * - ``fup_corner_long``
+     - 467
+     - 235
+     - passed, 117 checks
+   * - ``two_responders_long``
+     - 481
+     - 170
+     - passed, 134 checks
+   * - ``sync_behind_frame_long``
+     - 231
+     - 150
+     - passed, 116 checks
+   * - ``rx_burst_long``
+     - 506
+     - 405
+     - passed, 224 checks
+   * - ``reset_gmii_rx_long``
+     - 560
+     - 573
+     - passed, 99 checks
+   * - ``reset_xgmii_rx_long``
+     - 534
+     - 508
+     - passed, 99 checks
+
+In these runs every relayed correction was within the model's range (widest
+7.819 ns), the worst hop error was 3.49 ns at A and 3.62 ns for B's hop alone,
+and tshark decoded every frame. Seeds 2 and 4 of ``e2e_long`` and the long
+forms of ``rollover``, ``link_down``, ``master_down``, ``reset_core``,
+``reset_gmii_tx``, ``reset_xgmii_tx``, ``axis_cut``, ``cpl_early`` and
+``domain0_off`` were not run on this design for lack of time. The simulator
+ran more than one thread at times, so a run's CPU seconds can exceed its wall
+time.
+
 Coverage
 --------
 

@@ -78,7 +78,7 @@ cause (a settling time that the single run lacks) is not ruled out.
        relayed.
 
 Unknown values in the netlist chain test
----------------------------------------
+----------------------------------------
 
 ``gate_chain`` fails on the netlist that keeps module ports, which is the one
 ``make pnr`` lays out. B's ``m_axis`` outputs of the GMII ports go unknown at
@@ -101,10 +101,15 @@ Runs not made
 - Every one-step long form of ``make test-long`` has been run on the design
   with one-step transmit (see the verification page, Long forms). Twelve
   passed and the three above failed. ``onestep_fallback_load_long`` was not
-  run again.
-- The long forms of the network tests (``make test-net``) and the single
-  runs of ``make test-long`` were not rerun on the design with one-step
-  transmit, for the same reason.
+  run again, because its failure is being traced.
+- Of the rest of ``make test-long``, ``e2e_long`` on seed 1 and eight other
+  two-step long forms passed on this design. Seeds 2 and 4 of ``e2e_long``, nine other
+  two-step long forms and the single short runs were not run for lack of CPU
+  time, and neither were the long forms of the network tests (``make
+  test-net``).
+- ``make test-time`` was started on this design and stopped before its
+  measuring window ended, so ``net_time_error`` has no verdict on it (see the
+  network verification page, Results).
 
 Open items that are not test failures
 -------------------------------------

@@ -515,6 +515,55 @@ closed) was in ``make test`` at first, but it did not fit the CI budget beside
 the chain suites, so its cases now run only in ``net_bmca_all`` of ``make
 test-net-short``.
 
+Short forms on the design with one-step transmit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs of ``make test-net-short`` were made again on the design with
+one-step transmit, one test a run and two runs at a time, on a machine whose
+load average went from 6 to 48 on its eight cores. ``net_servo_all`` was not
+run again. CPU time is as the test script reports it, and the wall time is
+that of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 10 52
+
+   * - Run
+     - CPU s
+     - Wall s
+     - Result
+   * - ``net_bmca_all``
+     - 1,793
+     - 2,975
+     - passed, 2,049 checks, every case passed, 1,973 frames decoded.
+       ``net_two_gm`` (260 checks) closed at 495 CPU seconds with the
+       bring-up, ``net_mixed`` (9 checks) on the same Syncs, ``net_gm_loss``
+       (394 checks) at 952, ``net_path_trace`` (589 checks) at 1,340 and
+       ``net_path_capacity`` (794 checks) at 1,782
+   * - ``net_four_domains_short``
+     - 560
+     - 1,044
+     - passed, 1,824 checks, 1,220 frames decoded
+   * - ``net_ring_short``
+     - 805
+     - 873
+     - passed, 271 checks, 393 frames decoded
+   * - ``net_dr1_short``
+     - 280
+     - 183
+     - passed, 249 checks, 324 frames decoded
+   * - ``net_dr1_randinit_short`` (seed 2)
+     - 345
+     - 398
+     - passed, 249 checks, 324 frames decoded
+   * - ``net_neighbor_short``
+     - 409
+     - 346
+     - passed, 256 checks, 221 frames decoded
+
+The simulator ran more than one thread at times, so a run's CPU seconds can
+exceed its wall time when the machine is lightly loaded.
+
 Earlier runs
 ~~~~~~~~~~~~
 
@@ -629,6 +678,14 @@ which is the cable asymmetry: the master-to-slave direction of each chain
 cable is up to 2 ns longer, and no link-delay measurement sees that. This run
 used the test body from before the trim reads, which ``net_lock2`` runs with
 the same task.
+
+On the design with one-step transmit, ``make test-time`` (seed 1) was stopped
+after 4,433 CPU seconds and 2 h 23 min of wall time, at the end of our
+window, so it has no verdict on that design. The machine's load average was
+between 6 and 48 on its eight cores, and the run got about half a core on
+average. The four instances had locked at 1.51, 1.56, 1.61 and 1.66 ms,
+and the run had not reached the end of its 8 ms window, so no time-error
+figure was printed. The full run above took 5,603 CPU seconds.
 
 The BMCA tests were then run once each on seed 1 on the integrated design.
 ``net_two_gm``, ``net_four_domains`` and ``net_path_capacity`` ran before the

@@ -159,9 +159,13 @@ are listed in `dv/known_issues.list`.
 - Four unit tests are listed as failing under Verilator only (`msg_order`,
   `msg_timers`, `msg_bmca_load`, `pdelay_random`; `msg_bmca_load` passed there
   in the last CI run), so CI runs them in the simulator too.
-- The one-step long forms other than `onestep_enable_writes_long` and
-  `onestep_fallback_load_long`, the long network forms and the single chain
-  runs of `make test-long` were not rerun on this design.
+- `onestep_domains_long`, `onestep_late_load_long` and
+  `onestep_core_reset_long` fail when run alone, each on Syncs that are not
+  relayed right after the bring-up or after B's core reset. Their cases pass
+  in `onestep_suite`.
+- Nine two-step long forms, seeds 2 and 4 of `e2e_long`, the long network
+  forms and the single chain runs of `make test-long` were not rerun on this
+  design, and `make test-time` did not finish on it.
 - CI takes 10,877 CPU seconds against its budget of 10,000.
 - `formal_slot` seed 2 fails under Verilator only (an assertion of the slot
   harness), so CI runs it in the simulator too.
