@@ -679,6 +679,14 @@ cable is up to 2 ns longer, and no link-delay measurement sees that. This run
 used the test body from before the trim reads, which ``net_lock2`` runs with
 the same task.
 
+A later run of ``make test-time`` (seed 1), on the design before the
+one-step mode was carried with each Sync, passed in 7,431 CPU seconds. Its
+instances stayed within 2.83, 4.83, 6.88 and 7.46 ns of the grandmaster at
+their trigger pins, the last one within 7.28 ns on its time bus. On that
+design ``net_servo_all`` of ``make test-net-short`` also passed every one of
+its seven cases (5,461 CPU seconds), ``net_step`` with the suite's corrected
+set-up among them, and the servo model was exact on all 311 updates.
+
 On the design with one-step transmit, ``make test-time`` (seed 1) was stopped
 after 4,433 CPU seconds and 2 h 23 min of wall time, at the end of our
 window, so it has no verdict on that design. The machine's load average was
