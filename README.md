@@ -100,14 +100,14 @@ make gate-chain      # the chain test with instance B as the synthesized netlist
 then `make test-top` beside `make formal`, `make mutants` and
 `make coverage-runs`, then `make coverage-report`, and prints the CPU seconds
 and wall time of all its steps together. Under Verilator the unit,
-formal-simulation and system tests are their own CI runs, but for the later
+formal-simulation and system tests are their own CI runs, except the later
 seeds of the tio tests, which cost about a tenth as much in the simulator and
-run there. Three things left
-CI for its CPU budget: the network suites (a bring-up alone costs 700 to 1,000
-CPU seconds; both run in full in `make test-net-short`), `e2e_randinit` (the
-system list runs the whole design from random initial state in CI) and the
-Verilator runs of the servo and bmca unit lists (those lists run in the
-simulator in CI instead, see `doc/verification_coverage.rst`).
+run there. Three things left CI for its CPU budget: the network suites (a
+bring-up alone costs 700 to 1,000 CPU seconds, and both run in full in
+`make test-net-short`), `e2e_randinit` (the system list runs the whole design
+from random initial state in CI) and the Verilator runs of the servo and bmca
+unit lists (those lists run in the simulator in CI instead, see
+`doc/verification_coverage.rst`).
 
 ## Measured results
 
@@ -123,18 +123,18 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,613 ps at WC | `make pnr` |
 | Port units' flip-flops | 400 GMII and 800 XGMII receive, 550 transmit | `wc_port_rx` 4,566 and `wc_port_tx` 5,146 over the ten ports (allocations 4,800 and 5,500) | `make synth` |
 | Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_msg` 2,069 (2,000), `wc_csr` 1,773, `wc_bmca` 1,464, `wc_tio` 1,440, `wc_alu` 1,347, `wc_sync` 1,204 (1,200), `wc_rx_dispatch` 975, `wc_vclk` 936, `wc_pdelay` 739, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
-| Relayed correction against the reference model | within 1 ns | within 1 ns on all 863 relayed Follow_Ups of `chain_suite` (198 negative incoming corrections) and on the 2,361 relayed Follow_Ups and 1,385 one-step Syncs of `onestep_suite` (worst 0.017 ns beyond the model's range) | `make test-top` (`chain_suite`, `onestep_suite`) |
+| Relayed correction against the reference model | within 1 ns | within 1 ns on all 863 relayed Follow_Ups of `chain_suite` (198 negative incoming corrections) and on the 2,361 relayed Follow_Ups and 1,385 one-step Syncs of `onestep_suite` (worst 0.002 ns beyond the model's range, 162 negative incoming corrections) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Relay latency to idle master ports | 1.5 us | within 1.5 us on every idle port (`latency` case of `chain_suite`, `onestep_latency` case of `onestep_suite`) | `make test-top` (`chain_suite`, `onestep_suite`) |
-| Core share of a one-step relay to nine ports | 0.44 us | worst 418.0 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-top` (`onestep_latency`) |
-| Time error per hop at the egress pins | 10 ns | worst 3.65 ns at A and 3.50 ns for B's hop (`chain_suite`), 4.37 ns and 3.39 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-top` (`chain_suite`, `onestep_suite`) |
-| Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 7.46 ns at its trigger pins and 7.28 ns on its time bus, the instances at 2.83, 4.83, 6.88 and 7.46 ns (`net_time_error`, 7,431 CPU seconds, on the design as it was before the one-step mode per Sync) | `make test-time` |
+| Core share of a one-step relay to nine ports | 0.44 us | worst 420.6 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-top` (`onestep_latency`) |
+| Time error per hop at the egress pins | 10 ns | worst 3.65 ns at A and 3.72 ns for B's hop (`chain_suite`), 4.05 ns and 3.67 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-top` (`chain_suite`, `onestep_suite`) |
+| Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 7.46 ns at its trigger pins and 7.28 ns on its time bus, the instances at 2.83, 4.83, 6.88 and 7.46 ns (`net_time_error`, 7,431 CPU seconds), on the design before the one-step mode was carried with each Sync; the run on the present design was stopped after 4,433 CPU seconds without a verdict | `make test-time` |
 | Servo against the double-precision model | within the servo specification's tolerances | exact on every one of 311 updates of the full servo suite, whose seven cases all passed (5,461 CPU seconds) | `make test-net-short` (`net_servo_all`) |
 | One-step fallback under load | a fallback only where the correction cannot be ready | none of 297 Syncs fell back with four domains within 1 us, Pdelay and background frames on every port | `make test-top` (`onestep_fallback_load`) |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain, system and network run decodes with the expected fields and a good FCS | `make test-top` |
-| Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; the slot fallback by BMC to depth 37, the rest without bound; each property also runs as SVA in the simulator; 1,083 CPU seconds in the last CI run, and the 17 proof runs 272 CPU seconds with bitwuzla for the pairing's induction (702 with yices) | `make formal` |
+| Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; the slot fallback by BMC to depth 37, the rest without bound; each property also runs as SVA in the simulator; 800 CPU seconds in CI | `make formal` |
 | Mutants | 30, at most two waived | 78 rows: 73 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
-| Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 95.5% of lines and 92.0% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded). In the CI run the coverage step first stopped on `formal_slot` seed 2, which fails under Verilator only; it was listed, and the report step run again on the same data gave the verdict met | `make coverage` |
-| CI time | half an hour on eight cores, under 10,000 CPU seconds | not met in the last full run: 10,877 CPU seconds and 34 minutes in a clean clone with an empty HOME (`make test-top` 4,430, coverage builds and runs 4,214, mutants 1,089, proofs 1,083). The changes since, measured step by step, give an estimate of about 9,800 CPU seconds, with `chain_suite` still setting the end at about half an hour, not yet confirmed by a full run (`doc/verification_coverage.rst`) | `.ci/run` |
+| Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 95.5% of lines and 92.0% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded), 325 of 325 Verilator runs passed | `make coverage` |
+| CI time | half an hour on eight cores, under 10,000 CPU seconds | CPU met, wall time over the aim: CIFIG | `.ci/run` |
 | Layout, whole design | every net routed, no router DRC violation | met: 246,545 standard cells and 12 RAM macros, cell area 26,290 um2 in a die of 80,136 um2, 0 DRC violations | `make pnr` |
 | Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 133.5 ps (WC) and 728.3 ps (BC), hold 144.4 ps and 65.7 ps | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 16 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (6 to 54 s, `wc_rx_dispatch` apart in 423 s) | `make pnr` |
@@ -142,26 +142,30 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Synthesized netlist, one top-level test | passes | passed: `gate_chain`, B as the netlist and A as RTL, asCapable, two-step and one-step relay at 1G and 10G, 144 corrections within the model, 436 frames decoded by tshark, no unknown output bit (1,182 CPU seconds, 17.5 minutes) | `make pnr`, `make gate-chain` |
 | `make pnr` as a whole | passes | passed, every step, in 47 minutes on three threads (`doc/verification_signoff.rst`) | `make pnr` |
 
-Release 1.0 is not declared: `make pnr` does not pass as a whole, a design
-fault found by a new top-level case is open, and the items below are
-listed.
+Release 1.0 is not declared. `make pnr` passes as a whole, coverage is in CI
+at target, CI is within its CPU budget and no listed issue is a data
+corruption or a hang, but the long network forms and the single chain runs
+of `make test-long` have not been run on this design, and the four-hop time
+error has no verdict on it yet.
 
 ## Known issues
 
-Each line is detailed in `doc/verification_issues.rst`, and the failing tests
-are listed in `dv/known_issues.list`.
+No test is listed as failing in `dv/known_issues.list`. The open items are
+detailed in `doc/verification_issues.rst`:
 
-- The one-step long forms other than `onestep_enable_writes_long`,
-  `onestep_fallback_load_long`, `onestep_domains_long`,
-  `onestep_late_load_long` and `onestep_core_reset_long`, the long network
-  forms and the single chain runs of `make test-long` were not rerun on this
-  design.
-- CI took 10,877 CPU seconds against its budget of 10,000 in its last full
-  run. The estimate after the changes since is about 9,800, which leaves
-  little margin for a slower machine, and `chain_suite` (30 minutes) still
-  sets the end of CI.
+- Not run on this design: the long network forms (`make test-net`), nine
+  single chain runs of `make test-long` and `make test-time`.
+- A one-step Sync is relayed at its first look, before it is taken. If its
+  port goes down while the offer is withdrawn, the two-step ports have sent a
+  Sync whose Follow_Up never comes.
+- A one-step Sync that repeats the sequenceId the domain last held is
+  discarded, even after a receipt timeout, so an upstream that restarts
+  right after its Sync 0 loses its first Sync.
+- A peer delay lookup can pair the new neighborRateRatio with the previous
+  meanLinkDelay, as the peer delay specification allows.
 - The egress latency is added to the one-step correction unscaled by the
   rate ratio (0.57 ns at 600 ns and 1,100 ppm in the unit test).
 - The formal fallback property of an unloaded slot is bounded (depth 37).
 - `wc_msg` and `wc_sync` exceed their flip-flop allocations by 69 and 4 with
   kept module ports.
+- CI's wall time is over its half-hour aim, set by `chain_suite`.
