@@ -506,9 +506,9 @@ from the port path latencies:
    * - one-step fallback under load (``onestep_fallback_load``)
      - in six rounds 124 Syncs one-step, 173 two-step behind another
        domain's one-step Sync on the same port, no fallback (54 Syncs met an
-       idle line, 243 a busy one). The case fails in the suite on a
-       correction at B outside the model (see ``dv/known_issues.list``). The
-       long form (12 rounds, run alone, ``make test-long``) had 244 one-step,
+       idle line, 243 a busy one). The case passes in the suite since the
+       model takes the torn peer delay lookup that the specification allows.
+       The long form (12 rounds, run alone, ``make test-long``) had 244 one-step,
        350 behind another domain's one-step Sync and no fallback, and passed
        (419 CPU seconds)
    * - ``ONE_STEP_ENABLE`` written during relay (``onestep_enable_writes``)
@@ -529,8 +529,8 @@ The one-step long forms of ``make test-long`` were run on the design with
 one-step transmit, one test a run on seed 1 and two runs at a time, beside
 other work that kept the machine's load average between 21 and 41 on its eight
 cores. CPU time is as the test script reports it, and the wall time is that
-of the run. ``onestep_fallback_load_long`` was not run again here, because its
-failure is being traced (see ``dv/known_issues.list``).
+of the run. ``onestep_fallback_load_long`` was run apart, after the fix of
+the peer delay responder, and passed.
 
 .. list-table::
    :header-rows: 1
@@ -609,18 +609,17 @@ relayed correction was within the model's range (widest 8.904 ns), the worst
 hop error was 3.88 ns at A and 3.74 ns for B's hop alone, and tshark decoded
 every frame.
 
-The three failures come from runs in which the case follows the bring-up
-directly. Each of these cases passes in ``onestep_suite``, where other cases
-come first, and none of them was traced:
-
-* ``onestep_domains_long`` reads A's port 8 (the port to B) as disabled in
-  domains 1 to 3 at 489.9 us, where master is expected, and A relays no
-  Sync of those domains to B during the case;
-* ``onestep_late_load_long`` sees the same on domain 1, whose 16 Syncs never
-  leave A's port 8, while every other relay matches the model;
-* in ``onestep_core_reset_long``, B is reset, recalibrated at 1015.6 us, and
-  then relays the first domain-0 Sync after that (received 1.3 us later) on
-  none of its nine master ports.
+The three failures were testbench faults that the suite's earlier cases
+hid. In ``onestep_domains_long`` and ``onestep_late_load_long`` the case
+began before the neighbor's Signaling had made port 8 a port of domains 1 to
+3, which takes one signaling interval after the domains are enabled (BMCA
+specification, Signaling and neighbor detection), so both now wait for the
+roles first. In ``onestep_core_reset_long`` A restarts its sequenceIds at 0,
+and B had last held A's one-step Sync 0, so B must discard the first Sync
+after the restart (sync relay specification, One-step receive). The case now
+checks that discard and its count. After those changes the three passed run
+alone (302, 391 and 459 CPU seconds), and ``onestep_suite`` passed every
+case.
 
 The two-step long forms were then run in the same way, as CPU time allowed
 before the end of our window. Every one that ran passed.
