@@ -559,12 +559,14 @@ the peer delay responder, and passed.
    * - ``onestep_domains_long``
      - 194
      - 265
-     - failed, first check: ROLE_D1 of A is 45559, expected 55559
+     - failed, first check: ROLE_D1 of A is 45559, expected 55559; passed
+       after the testbench fix below (302 CPU seconds)
    * - ``onestep_core_reset_long``
      - 271
      - 425
      - failed, first check: inst 1 port 0 never relayed upstream Sync seq 0
-       of domain 0 received at 1016930.9 ns
+       of domain 0 received at 1016930.9 ns; passed after the testbench fix
+       below (459 CPU seconds)
    * - ``onestep_gm_change_long``
      - 207
      - 256
@@ -593,7 +595,8 @@ the peer delay responder, and passed.
      - 339
      - 600
      - failed, first check: inst 0 port 8 never relayed upstream Sync seq 0
-       of domain 1 received at 490102.4 ns
+       of domain 1 received at 490102.4 ns; passed after the testbench fix
+       below (391 CPU seconds)
    * - ``onestep_latency_writes_long``
      - 328
      - 444
