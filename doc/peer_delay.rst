@@ -401,5 +401,6 @@ starts from random initial state in the design.
        while every port answers requests and measures its link. Each request
        gets one Pdelay_Resp and one follow-up, and no response counts twice
 
-All eleven tests pass on their seeds (two to four each). Synthesized alone, the
-unit has 733 flip-flops of its allocation of 800.
+All eleven tests pass on their seeds (two to four each). In ``make synth``,
+which keeps every module's ports, the unit has 739 flip-flops of its
+allocation of 800.

@@ -102,3 +102,7 @@ Open items that are not test failures
   checks that discard (``RSN_FUP_LATE``). The ``RSN_FUP_DUPLICATE`` arm,
   inside the receipt timeout, is not tested at the top level, and the
   reference model does not know the rule.
+- ``rtl/common/wc_afifo.sv`` is in the product file list, but no unit of the
+  design instantiates it (the ports use ``wc_afifo_fill``). Only its unit
+  test runs it, and the coverage report counts it at 0% of its 17 lines,
+  because it merges the coverage of the design's hierarchy.
