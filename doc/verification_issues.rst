@@ -104,5 +104,5 @@ Open items that are not test failures
   reference model does not know the rule.
 - ``rtl/common/wc_afifo.sv`` is in the product file list, but no unit of the
   design instantiates it (the ports use ``wc_afifo_fill``). Only its unit
-  test runs it, and the coverage report counts it at 0% of its 17 lines,
-  because it merges the coverage of the design's hierarchy.
+  test runs it, and the coverage report counts it at 0% of its 17 lines. Why
+  that test's runs add no points to it was not looked into.
