@@ -241,6 +241,12 @@ with three threads for synthesis, layout and proofs on a shared machine:
      - passed
      - 47 minutes
 
+The design files have not changed since that run. The testbenches have: the
+port connections of ``wc_gptp`` now come from one macro and the clocks of
+``tb_gate_reset`` from a shared module. ``tb_gate_reset`` was run again with
+those changes on the same netlist and passed. ``gate_chain`` was not run
+again with them.
+
 A run before it, on the design before the fix of the peer delay responder
 (a Pdelay_Req answered twice when its offer was withdrawn), passed every step
 as well (core setup slack 126.8 ps at WC, chain test 1,243 CPU seconds,
