@@ -144,8 +144,8 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 
 Release 1.0 is not declared. `make pnr` passes as a whole, coverage is in CI
 at target, CI is within its CPU budget and no listed issue is a data
-corruption or a hang, but the long network forms and the single chain runs
-of `make test-long` have not been run on this design, and the four-hop time
+corruption or a hang, but the long network forms and a part of
+`make test-long` have not been run on this design, and the four-hop time
 error has no verdict on it yet.
 
 ## Known issues
@@ -154,7 +154,8 @@ No test is listed as failing in `dv/known_issues.list`. The open items are
 detailed in `doc/verification_issues.rst`:
 
 - Not run on this design: the long network forms (`make test-net`), nine
-  single chain runs of `make test-long` and `make test-time`.
+  two-step long forms, the single chain runs and seeds 2 and 4 of `e2e_long`
+  in `make test-long`, and `make test-time` to its end.
 - A one-step Sync is relayed at its first look, before it is taken. If its
   port goes down while the offer is withdrawn, the two-step ports have sent a
   Sync whose Follow_Up never comes.
