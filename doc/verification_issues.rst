@@ -15,9 +15,17 @@ Runs not made
   ``onestep_late_load_long`` and ``onestep_core_reset_long``) first failed
   run alone on testbench faults that the suite's earlier cases hid, and
   passed after those were fixed (302, 391 and 459 CPU seconds).
-- The long forms of the network tests (``make test-net``) and the single
-  runs of ``make test-long`` were not rerun on the design with one-step
-  transmit, because they did not fit the CPU time we had.
+- The long forms of the network tests (``make test-net``), the single runs
+  of ``make test-long``, seeds 2 and 4 of ``e2e_long`` and nine two-step long
+  forms (``rollover``, ``link_down``, ``master_down``, ``reset_core``,
+  ``reset_gmii_tx``, ``reset_xgmii_tx``, ``axis_cut``, ``cpl_early`` and
+  ``domain0_off``) were not run on the design with one-step transmit, because
+  they did not fit the CPU time we had. Nine other two-step long forms and
+  every network short form but ``net_servo_all`` passed on it (verification
+  page, Long forms, and the network page).
+- ``make test-time`` was stopped after 4,433 CPU seconds on a loaded machine,
+  before the end of its window, so the four-hop time error has no verdict on
+  this design.
 
 Open items that are not test failures
 -------------------------------------
