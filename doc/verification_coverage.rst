@@ -385,7 +385,17 @@ here were taken on a loaded machine, where the same run costs a fifth to two
 fifths more CPU than on idle cores, so the savings in CI may be smaller. On
 two cores the same work would take at least 80 minutes.
 
-The end of CI is still set by ``chain_suite`` (30 minutes). A split into two
+A clean-clone run of ``.ci/run`` with an empty HOME on the final tree, on an
+otherwise idle machine, then took 7,765 CPU seconds and 18 minutes 20 seconds
+(``make test-top`` 2,710 with ``chain_suite`` 1,567, coverage builds 1,265
+and runs 2,214, proofs 790, mutants 706). Its five mutant proofs failed
+because the run was started without the variable that names the flow
+scripts, where the proofs find the cell libraries; ``make mutants`` run again
+in the same clone with it passed (478 CPU seconds). The run before, on the
+tree before the last testbench and document changes, passed every step in
+8,173 CPU seconds and 35 minutes beside other runs on the machine.
+
+The end of CI is set by ``chain_suite``. A split into two
 processes with a bring-up each was run and passed every case (see the chain
 tests in ``doc/verification.rst``), and each half would take about 16
 minutes, but it was not kept. It adds about 130 CPU seconds, and in that run

@@ -30,16 +30,6 @@ Runs not made
 Open items that are not test failures
 -------------------------------------
 
-- CI took 10,877 CPU seconds and 34 minutes in a clean clone with an empty
-  HOME, against 10,000 CPU seconds and half an hour. ``make test-top`` took
-  4,430 (``chain_suite`` 2,587 of them, its 30 minutes setting the end), the
-  coverage builds and runs 4,214, the mutants 1,089 and the proofs 1,083.
-  Three changes since then (the committed kill record of the mutants,
-  bitwuzla for the pairing proofs and the later ``tio`` seeds in the
-  simulator) give an estimate of about 9,800 CPU seconds
-  (``doc/verification_coverage.rst``). ``.ci/run`` has not been run end to
-  end since, the estimate leaves little margin under 10,000, and
-  ``chain_suite`` still sets the end of CI at about half an hour.
 - The egress latency is added to the shared one-step correction unscaled by
   the rate ratio. The error is the latency times the rate offset (20 ps for
   100 ns at 200 ppm; the unit test saw 0.57 ns with 600 ns at about

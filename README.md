@@ -134,7 +134,7 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; the slot fallback by BMC to depth 37, the rest without bound; each property also runs as SVA in the simulator; 800 CPU seconds in CI | `make formal` |
 | Mutants | 30, at most two waived | 78 rows: 73 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
 | Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 95.5% of lines and 92.0% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded), 325 of 325 Verilator runs passed | `make coverage` |
-| CI time | half an hour on eight cores, under 10,000 CPU seconds | CPU met, wall time over the aim: CIFIG | `.ci/run` |
+| CI time | half an hour on eight cores, under 10,000 CPU seconds | met: 7,765 CPU seconds and 18 min 20 s in a clean clone with an empty HOME on an otherwise idle machine (`make test-top` 2,710, coverage builds and runs 3,502, proofs 790, mutants 706). That run lacked the flow-scripts variable that the five mutant proofs need to find the cell libraries, so they failed there; `make mutants` run again in the same clone with it passed (478 CPU seconds). The run before, on the tree before the last testbench and document changes, passed in full in 8,173 CPU seconds and 35 min beside other runs | `.ci/run` |
 | Layout, whole design | every net routed, no router DRC violation | met: 246,545 standard cells and 12 RAM macros, cell area 26,290 um2 in a die of 80,136 um2, 0 DRC violations | `make pnr` |
 | Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 133.5 ps (WC) and 728.3 ps (BC), hold 144.4 ps and 65.7 ps | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 16 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (6 to 54 s, `wc_rx_dispatch` apart in 423 s) | `make pnr` |
@@ -169,4 +169,3 @@ detailed in `doc/verification_issues.rst`:
 - The formal fallback property of an unloaded slot is bounded (depth 37).
 - `wc_msg` and `wc_sync` exceed their flip-flop allocations by 69 and 4 with
   kept module ports.
-- CI's wall time is over its half-hour aim, set by `chain_suite`.
