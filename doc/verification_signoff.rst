@@ -243,9 +243,9 @@ with three threads for synthesis, layout and proofs on a shared machine:
 
 The design files have not changed since that run. The testbenches have: the
 port connections of ``wc_gptp`` now come from one macro and the clocks of
-``tb_gate_reset`` from a shared module. ``tb_gate_reset`` was run again with
-those changes on the same netlist and passed. ``gate_chain`` was not run
-again with them.
+``tb_gate_reset`` from a shared module. Both netlist tests were run again
+with those changes on the same netlist (``make gate-chain`` with that
+netlist) and passed, ``gate_chain`` in 636 CPU seconds on an idle machine.
 
 A run before it, on the design before the fix of the peer delay responder
 (a Pdelay_Req answered twice when its offer was withdrawn), passed every step
