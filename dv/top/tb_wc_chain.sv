@@ -839,6 +839,16 @@ module tb_wc_chain;
     endcase
   endtask
 
+  // The partners on A's ports 0 to 3 send one Sync each, in their own domains, at once
+  task automatic partner_sync_all();
+    fork
+      partner_sync(0);
+      partner_sync(1);
+      partner_sync(2);
+      partner_sync(3);
+    join
+  endtask
+
   // Every port of the list sent its first Sync after a given time one-step
   task automatic expect_one_step(int inst, bit [NP-1:0] ports, real after, string what);
     for (int p = 0; p < NP; p++) begin
@@ -1069,12 +1079,7 @@ module tb_wc_chain;
             $sformatf("ROLE_D%0d of A is %05h, expected %05h", d, value[2*NP-1:0], expected[2*NP-1:0]));
     end
     for (int k = 0; k < count; k++) begin
-      fork
-        partner_sync(0);
-        partner_sync(1);
-        partner_sync(2);
-        partner_sync(3);
-      join
+      partner_sync_all();
       #30us;
     end
     // A port holds one one-step Sync at a time, so the others may go two-step with a Follow_Up
@@ -1612,12 +1617,7 @@ module tb_wc_chain;
       for (int p = 0; p < NP; p++) a.set_port_background(p, (p + k) % 2);
       #3us;
       ->burst;
-      fork
-        partner_sync(0);
-        partner_sync(1);
-        partner_sync(2);
-        partner_sync(3);
-      join
+      partner_sync_all();
       #30us;
     end
     for (int p = 0; p < NP; p++) begin
@@ -1705,12 +1705,7 @@ module tb_wc_chain;
       end
       begin
         for (int k = 0; k < rounds; k++) begin
-          fork
-            partner_sync(0);
-            partner_sync(1);
-            partner_sync(2);
-            partner_sync(3);
-          join
+          partner_sync_all();
           #20us;
         end
         writing = 0;
