@@ -321,10 +321,6 @@ exactly once. An unaligned address in a window gets SLVERR. Window registers
 are reset by the core reset inside their units, and a transaction in flight
 at a core reset is dropped with the rest of the AXI4-Lite state.
 
-Until the units are built, ``wc_gptp`` answers each window with a stand-in
-that accepts every write, drops it, and returns zero to every read one cycle
-after taking it.
-
 Registers
 ---------
 
