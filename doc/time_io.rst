@@ -159,8 +159,10 @@ The registers sit in the unit's window at byte address ``0x3C00 + 4 x
 offset``. Offsets ``0x00`` to ``0x3F`` hold sixteen words per domain (base
 ``0x10 x d``). Accesses to a domain at or above ``ND``, and to offsets not
 listed, read zero and ignore writes. Bits outside the fields read zero. The
-settings marked RAM are held in the event FIFO RAM, are cleared to zero after
-reset, and take one more cycle to answer.
+settings marked RAM are held in the event FIFO RAM and are cleared to zero
+after reset. They answer in the cycle after the access like the flop
+registers, but a read of them, or of ``EVT_SEC`` and ``EVT_NS``, waits
+while an output reads its falling time from the RAM.
 
 .. list-table::
    :header-rows: 1
