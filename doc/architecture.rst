@@ -181,7 +181,7 @@ beside ``make synth``.
    * - ``wc_csr``
      - 2,500
    * - ``wc_msg``
-     - 2,000. Synthesis (``make synth``) gives 2,061, over by 61, because each
+     - 2,000. Synthesis (``make synth``) puts it over its share, because each
        port's output register holds ``tkeep`` and the frame tag beside
        ``tdata`` (80 flip-flops) so that every ``m_axis`` output comes
        straight from a flop
@@ -192,7 +192,7 @@ beside ``make synth``.
    * - ``wc_tio``
      - 1,500
    * - ``wc_sync``
-     - 1,200
+     - 1,200. Synthesis (``make synth``) puts it a few flip-flops over
    * - ``wc_rx_dispatch``
      - 1,000
    * - ``wc_vclk``
@@ -211,8 +211,8 @@ Relay latency budget
 
 A Sync must leave every idle master port within 1.5 us of its start of frame
 on the slave port. The worst case is a one-step Sync with its Follow_Up
-information TLV (94 bytes on the wire with preamble and FCS) received at 1G,
-which takes 0.752 us to arrive. The rest is split as below.
+information TLV received at 1G. Its 94 bytes from the end of the SFD to the
+end of the FCS take 0.752 us to arrive. The rest is split as below.
 
 .. list-table::
    :header-rows: 1
