@@ -704,6 +704,10 @@ the message:
      - 30
      - one-step Sync marked bad by the transmit shim
 
+No discard carries code 9 or 24. The servo is the only unit that uses code 9,
+and its events go to block counter 252, while a one-step fallback is counted
+in counter ``240 + p`` with no reason.
+
 After a core reset, and after ``CNT_CTRL.CLEAR``, the block waits until the
 counter pipeline is empty and then writes zero to all 256 words, one per
 cycle. ``CNT_CTRL.BUSY`` is set until the last word is written. Events that
