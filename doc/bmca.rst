@@ -432,7 +432,8 @@ domain, and a zero body.
 
 A received Signaling message carries the gPTP-capable TLV when bytes 44 to 53
 hold tlvType 0x8000, lengthField 12, organizationId 00-80-C2 and
-organizationSubType 4. It is then counted as received, the neighbor of port
+organizationSubType 4. It is then accepted with no counter event of its own
+(dispatch has counted it as received), the neighbor of port
 ``p`` becomes gPTP-capable in ``d``, and the Signaling receipt timeout of the
 port and domain is restarted. Any other Signaling message is discarded with
 ``RSN_TYPE``, and a Signaling message on a port without ``port_up`` is
