@@ -49,16 +49,17 @@ reading.
      - The one-step slot carries a lane term that the shim adds at the start
        of frame.
      - shim part: ``tx_xgmii_onestep`` (one-step Syncs starting in lane 0 and
-       lane 4, correction against the testbench's model); the top-level
-       ``onestep`` tests wait for the slot loading in ``wc_msg``, which is not
-       built
+       lane 4, correction against the testbench's model); top-level
+       ``onestep_relay`` in ``onestep_suite`` (10G frames starting in lane 0
+       and lane 4, every one-step correction against the reference model)
    * - DR-5
      - A Sync relayed to nine master ports. Nine frames written and read
        through one single-port buffer took 144 to 216 cycles, and reception of
        a one-step Sync with its TLV at 1G alone takes 0.75 us.
      - medium
      - Transmit buffer in two 1R1W banks so building and streaming overlap.
-       Budget split into 0.75 us reception, 0.3 us core and 0.45 us MAC.
+       Budget split into 0.75 us reception, 0.3 us core and 0.45 us MAC,
+       later changed by DR-14.
      - ``msg_latency`` (core share for nine ports), top-level ``latency`` (SFD in to SFD out on every idle master port)
    * - DR-6
      - A recount of the flip-flops from the plan's choices gave 27,200 to
@@ -76,7 +77,7 @@ reading.
      - During a core reset the shim applies the twoStepFlag fallback from its
        own state. While a transmit half is in reset its frames leave marked
        bad.
-     - transmit-half part: ``tx_gmii_resets``, ``tx_xgmii_resets``, ``sys_reset_gmii_tx``, ``sys_reset_xgmii_tx``; core-reset fallback in the shim: ``tx_gmii_onestep_resets``, ``tx_xgmii_onestep_resets`` (a core reset while a one-step Sync waits in the MAC); the top-level ``onestep_core_reset`` waits for the slot loading in ``wc_msg``
+     - transmit-half part: ``tx_gmii_resets``, ``tx_xgmii_resets``, ``sys_reset_gmii_tx``, ``sys_reset_xgmii_tx``; core-reset fallback in the shim: ``tx_gmii_onestep_resets``, ``tx_xgmii_onestep_resets`` (a core reset while a one-step Sync waits in the MAC); top-level ``onestep_core_reset`` in ``onestep_suite``
    * - DR-8
      - One master port loses link between a Sync and its Follow_Up. The role
        change rule abandoned every domain's relays and put every servo into
@@ -192,7 +193,7 @@ plan only, worked cases through it.
      - high
      - A write of ``EGRESS_LATENCY`` is ignored while the port's
        ``ONE_STEP_ENABLE`` bit is set or a load of the port is in flight (the
-       interface specification, Port registers).
+       interface specification, Egress latency of a one-step port).
      - ``csr_latency_hold``, ``sys_regs``, top-level ``onestep_latency_writes`` in
        ``onestep_suite`` (writes hammered during one-step relay, every one
        refused, every correction within 1 ns of the model)
