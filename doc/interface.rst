@@ -618,8 +618,12 @@ Block events never change ``LAST_DISCARD``. Any other counter number is
 unmapped. For example, Follow_Up messages discarded on port 3 are
 counter 3 x 24 + 16 + 1 = 89, at address 0x1164.
 
-Each unit sends one event per message it receives, sends or discards, and
-``wc_csr`` adds one to the counter it names. Events are taken round robin into
+The receive dispatch gives one event for every frame, received or discarded,
+``wc_msg`` one for every frame whose ``tlast`` the MAC takes, and each unit
+one for every message or request it discards. A message that
+dispatch hands on and its consumer then discards is therefore counted as
+received and as discarded. ``wc_csr`` adds one to the counter an event
+names. Events are taken round robin into
 a four-entry queue and counted by a read, an increment and a write back, so
 the pipeline counts one event every two cycles. A fallback pulse is held as a
 pending count of up to three per port until its turn.
