@@ -557,9 +557,10 @@ in domain d to ``wc_bmca`` through the register image (``priority1``,
 ``clock_class``, ``clock_accuracy``, ``priority2``,
 ``offset_scaled_log_variance`` and ``time_source``). A change takes effect in
 the cycle after the write executes, like every other image field.
-A write of ``PRIORITY_D``, ``CLOCK_QUALITY_D``, ``CLOCK_ID_*``,
+A write that changes ``PRIORITY_D``, ``CLOCK_QUALITY_D``, ``CLOCK_ID_*``,
 ``DOMAIN_ENABLE``, ``EXT_PORT_CFG`` or ``DOMAIN_NUMBER`` makes ``wc_bmca``
-select the roles of every domain again.
+select the roles of every domain again. A write of the value already held
+starts nothing.
 
 Egress latency of a one-step port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
