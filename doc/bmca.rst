@@ -233,7 +233,8 @@ cycle after any input changes. No selection runs. The slave port is the port
 whose effective role is slave (the lowest one if several are set), and
 ``gm_change[d]`` pulses when it changes. Announces from the slave port are
 stored without comparison and refresh the path trace, and Announces from other
-ports are counted and ignored. Announce receipt timeouts have no effect in
+ports are ignored, with no counter event beyond the received count of
+dispatch. Announce receipt timeouts have no effect in
 this mode.
 
 Announce receive
