@@ -581,6 +581,12 @@ cleared runs on until the shim answers. That takes at most two handshakes
 across the port's clock crossing (a slot clear ahead of the load, then the
 load), so under 100 ns on GMII.
 
+The hold ends early when the port goes down during the load, because the
+message engine then gives the load up at once (``slot_valid`` falls). A write
+taken after that can change the latency while the shim still copies the
+slot, but the give-up also sends a slot clear behind the load, and no frame
+of the port can take that slot in between, so a torn value is never sent.
+
 To change the latency of a one-step port, software clears its bit in
 ``ONE_STEP_ENABLE``, writes ``EGRESS_LATENCY``, reads it back, writes it again
 if it did not take, and then sets the bit again. The port's Syncs go
