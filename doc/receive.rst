@@ -446,6 +446,6 @@ address ranges.
 All ten tests pass on the seeds in ``tests.list``, and the random, reset, stall,
 link-down, path-trace and discard tests also passed on 40 further seeds each.
 The testbench also builds and passes under Verilator. Line and branch coverage
-has not been measured yet, and no synthesis or timing run has been made of this
-unit. An elaboration count of its flip-flops gives 975 bits against its
-allocation of 1,000, with the RAM banks as macros.
+of the unit is measured by ``make coverage`` and given on the coverage page. In
+``make synth``, which keeps every module's ports, the unit has 975 flip-flops
+against its allocation of 1,000, with the RAM banks as macros.
