@@ -428,6 +428,9 @@ address ranges.
      - all message types on all ports, every discard rule at random, random back-pressure, the second from random initial state
    * - ``dispatch_stall``
      - ``wc_sync`` stalled for 60,000 cycles while Pdelay and Announce of the other ports are all delivered
+   * - ``dispatch_refusal``
+     - a Sync offer held while nothing else waits, then withdrawn for a
+       Pdelay frame of another port, with at most one Sync offer in between
    * - ``dispatch_discards``
      - every discard rule on every port, frames with no data word, overflow interrupts
    * - ``dispatch_domains``
@@ -443,7 +446,7 @@ address ranges.
    * - ``dispatch_reset``
      - core reset in mid-traffic, a frame in the first cycle after reset, random initial state
 
-All ten tests pass on the seeds in ``tests.list``, and the random, reset, stall,
+All eleven tests pass on the seeds in ``tests.list``, and the random, reset, stall,
 link-down, path-trace and discard tests also passed on 40 further seeds each.
 The testbench also builds and passes under Verilator. Line and branch coverage
 of the unit is measured by ``make coverage`` and given on the coverage page. In
