@@ -585,8 +585,8 @@ reset.
        behind a held counter event, a Signaling withdrawn the same way, and
        random Announces withdrawn after one to six cycles, each offered again 1
        to 64 cycles later, some with a Signaling of another port taken in
-       between. Each message acts once: one timer restart, one counter event
-       and one path refresh
+       between. Each message acts once: one timer restart, one path refresh,
+       and one counter event for a message that is discarded
    * - ``bmca_random``, ``bmca_small``, ``bmca_small_path``
      - random steps against the model, and the two-port, two-domain build
 
