@@ -395,7 +395,10 @@ The slot is released when the frame that took it reaches byte 45 or ends, and
 frame has taken, and also releases it. The clear goes through the same
 handshake after any load in flight, so the shim sees loads and clears in the
 order the core gave them. A clear does not affect a slot that a frame has
-already taken: that frame finishes with the correction it holds.
+already taken: that frame finishes with the correction it holds. This
+includes a frame that takes the slot at its flags byte in the very cycle the
+clear, or a core reset, arrives. It keeps the slot until its sequenceId has
+been compared, so the slot is not freed for the next load under it.
 
 Slot crossing
 ~~~~~~~~~~~~~
