@@ -726,6 +726,13 @@ are still queued when the clear starts are counted after it, so software that
 needs a clean start should clear while traffic is stopped or use
 ``COUNTER_CLR``.
 
+No event is counted during the clear. Once four events wait in the queue,
+``cnt_ready`` stays low until the clear ends, for up to about 260 cycles
+(0.58 us). Every unit then holds its next event, which stops the receive
+parser, and a port does not start its next frame until the count of its last
+one is taken. So a clear under traffic delays reception and transmission by up
+to that time.
+
 Interrupts
 ----------
 
