@@ -14,6 +14,18 @@ module tb_pdelay;
   localparam longint ONE_NS_SCALED = NS;
   localparam real RATE_TOLERANCE = 0.1e-6;
 
+  // Worst-case environment of the bound scenarios. OFFER_CYCLES and HOLD_CYCLES
+  // are the receive dispatch's shortest offer (withdrawal at offer age 4) and
+  // longest refusal (its 64-cycle retry timer). Neither wc_msg nor wc_alu
+  // specifies how long it may keep a peer delay request waiting, so TX_WAIT and
+  // ALU_WAIT are the waits we assume and drive.
+  localparam int OFFER_CYCLES = 5;
+  localparam int HOLD_CYCLES = 64;
+  localparam int TX_WAIT = 64;
+  localparam int ALU_WAIT = 8;
+  localparam int DIV_CYCLES = 36;
+  localparam int ALU_CYCLES = 6;
+
   typedef logic signed [127:0] big_t;
   localparam big_t SEC_SCALED = 128'sd1_000_000_000 * 128'sd65536;
 
@@ -136,6 +148,11 @@ module tb_pdelay;
   longint alu_last_due = 0;
   int alu_ready_pct = 70;
   int alu_ops = 0;
+  // With alu_wait set, every request is granted in its alu_wait-th cycle, and
+  // none while a division is in flight, as wc_alu treats the divider's client
+  int alu_wait = 0;
+  int alu_age = 0;
+  longint div_due = 0;
 
   function automatic wc_alu_rsp_t alu_compute(wc_alu_req_t r, longint now_cycle);
     wc_alu_rsp_t o;
@@ -196,7 +213,9 @@ module tb_pdelay;
       alu_job_t j;
       longint   latency;
       latency = (alu_req.op == ALU_DIV) ? 32 : 6 + $urandom_range(0, 4);
+      if (alu_wait != 0) latency = (alu_req.op == ALU_DIV) ? DIV_CYCLES : ALU_CYCLES;
       j.due   = cycle + latency;
+      if (alu_req.op == ALU_DIV) div_due = j.due;
       if (j.due <= alu_last_due) j.due = alu_last_due + 1;
       alu_last_due = j.due;
       j.rsp = alu_compute(alu_req, cycle);
@@ -208,7 +227,14 @@ module tb_pdelay;
       alu_rsp <= alu_queue[0].rsp;
       void'(alu_queue.pop_front());
     end
-    alu_req_ready <= ($urandom_range(0, 99) < alu_ready_pct);
+    if (alu_wait == 0) begin
+      alu_req_ready <= ($urandom_range(0, 99) < alu_ready_pct);
+    end else begin
+      if (alu_req_valid && alu_req_ready) alu_age = 0;
+      else if (alu_req_valid) alu_age++;
+      alu_req_ready <= alu_req_valid && !alu_req_ready && alu_age + 1 >= alu_wait &&
+          cycle + 1 > div_due;
+    end
   end
 
   // Peers: clock offset and rate, link delay, identities
@@ -251,6 +277,7 @@ module tb_pdelay;
     longint due;
     longint order;
     longint hold;
+    int withdrawn;
     wc_rx_msg_t msg;
     big_t stamp;
     int down_epoch;
@@ -276,6 +303,7 @@ module tb_pdelay;
     item.due = due;
     item.order = order_count++;
     item.hold = 0;
+    item.withdrawn = 0;
     item.msg = msg;
     item.stamp = stamp;
     item.down_epoch = down_epoch[msg.port];
@@ -498,11 +526,32 @@ module tb_pdelay;
 
   // Receive and report drivers. Like wc_rx_dispatch, the receive driver may
   // withdraw an offer after four cycles without ready and offer it again later,
-  // with messages of other ports allowed to pass it meanwhile.
+  // with messages of other ports allowed to pass it meanwhile. The bound
+  // scenarios withdraw at the dispatch's own earliest cycle (withdraw_age 5)
+  // and may spare responses after a number of withdrawals (response_cap, -1
+  // for never), as when the traffic for the other consumers has stopped.
   int pct_withdraw = 0;
+  int withdraw_age = 4;
+  int hold_min = 1;
+  int hold_max = 64;
+  int response_cap = -1;
   int withdrawals = 0;
+  int request_withdrawals = 0;
+  int response_withdrawals = 0;
+  int responses_taken = 0;
+  int response_shortest = 0;
   longint offer_order;
   int offer_age;
+
+  // Longest wait of a peer's Pdelay_Req, from the cycle it could first be
+  // offered to its take and to the acceptance of its Pdelay_Resp
+  longint take_longest = 0;
+  longint answer_longest = 0;
+
+  function automatic bit may_withdraw(int index);
+    if (rx_items[index].msg.msg_type == MSG_PDELAY_REQ || response_cap < 0) return 1'b1;
+    return rx_items[index].withdrawn < response_cap;
+  endfunction
 
   function automatic int offered_index();
     for (int i = 0; i < rx_items.size(); i++) if (rx_items[i].order == offer_order) return i;
@@ -529,6 +578,12 @@ module tb_pdelay;
       item = rx_items[offered_index()];
       rx_items.delete(offered_index());
       p = item.msg.port;
+      if (item.msg.msg_type == MSG_PDELAY_REQ && cycle - item.due > take_longest)
+        take_longest = cycle - item.due;
+      if (item.msg.msg_type == MSG_PDELAY_RESP) begin
+        responses_taken++;
+        if (response_shortest == 0 || offer_age < response_shortest) response_shortest = offer_age;
+      end
       if (port_up[p]) begin
         case (item.msg.msg_type)
           MSG_PDELAY_RESP: model_resp(p, item.msg, item.stamp);
@@ -537,9 +592,13 @@ module tb_pdelay;
         endcase
       end
       rx_valid <= 1'b0;
-    end else if (rx_valid && pct_withdraw != 0 && offer_age >= 4 && chance(pct_withdraw)) begin
-      rx_items[offered_index()].hold = cycle + $urandom_range(1, 64);
+    end else if (rx_valid && pct_withdraw != 0 && offer_age >= withdraw_age &&
+                 may_withdraw(offered_index()) && chance(pct_withdraw)) begin
+      rx_items[offered_index()].hold = cycle + $urandom_range(hold_min, hold_max);
+      rx_items[offered_index()].withdrawn++;
       withdrawals++;
+      if (rx.msg_type == MSG_PDELAY_REQ) request_withdrawals++;
+      if (rx.msg_type == MSG_PDELAY_RESP) response_withdrawals++;
       rx_valid <= 1'b0;
     end else if (rx_valid) begin
       offer_age++;
@@ -726,12 +785,14 @@ module tb_pdelay;
     bit fup_expected;
     bit fup_seen;
     bit report_drop;
+    longint due;
   } answer_t;
 
   answer_t answer[NP];
   int answers_checked = 0;
 
-  task automatic send_request_to_dut(int p, longint at, bit same_sequence = 1'b0);
+  task automatic send_request_to_dut(int p, longint at, bit same_sequence = 1'b0,
+                                     int frame_cycles = -1);
     wc_rx_msg_t m;
     logic [2:0] lane;
     lane = (p >= 8) ? 3'($urandom_range(0, 1) * 4) : 3'd0;
@@ -746,7 +807,9 @@ module tb_pdelay;
     answer[p].fup_seen = 1'b0;
     answer[p].report_drop = chance(pct_report_drop);
     m = make_msg(p, MSG_PDELAY_REQ, peer_id[p], answer[p].sequence_id, at, lane);
-    schedule_rx(at + $urandom_range(10, 40), m, answer[p].t2);
+    if (frame_cycles < 0) frame_cycles = $urandom_range(10, 40);
+    answer[p].due = at + frame_cycles;
+    schedule_rx(answer[p].due, m, answer[p].t2);
   endtask
 
   function automatic bit same_time(wc_tx_body_pdelay_t body, big_t expected);
@@ -765,6 +828,10 @@ module tb_pdelay;
   // Stand-in for wc_msg: takes requests, assigns sequenceIds, reports egress
   int req_generation[NP];
   int tx_ready_pct = 60;
+  int cnt_ready_pct = 70;
+  // With tx_wait set, every request is taken in its tx_wait-th cycle
+  int tx_wait = 0;
+  int tx_age = 0;
   int resp_report_delay = 0;
   longint last_resp_report[NP];
 
@@ -800,6 +867,7 @@ module tb_pdelay;
           wc_tx_rpt_t r;
           big_t t3;
           answer[p].resp_seen = 1'b1;
+          if (cycle - answer[p].due > answer_longest) answer_longest = cycle - answer[p].due;
           if (body.sequence_id != answer[p].sequence_id ||
               body.requesting_port_id != answer[p].requester || !same_time(
                   body, answer[p].t2
@@ -848,8 +916,14 @@ module tb_pdelay;
         errors++;
       end
     end
-    tx_ready  <= chance(tx_ready_pct);
-    cnt_ready <= chance(70);
+    if (tx_wait == 0) begin
+      tx_ready <= chance(tx_ready_pct);
+    end else begin
+      if (tx_valid && tx_ready) tx_age = 0;
+      else if (tx_valid) tx_age++;
+      tx_ready <= tx_valid && !tx_ready && tx_age + 1 >= tx_wait;
+    end
+    cnt_ready <= chance(cnt_ready_pct);
   end
 
   // Counter events and interrupts
@@ -885,6 +959,107 @@ module tb_pdelay;
     end
     for (int p = 0; p < NP; p++) as_capable_prev[p] = as_capable[p];
   end
+
+  // A job whose offer is withdrawn before it takes its message may have written
+  // W_STAT (responder portNumber), W_RSP_CLK and, through the ALU, t4. No step
+  // may read those words before a job that took its message has rewritten them.
+  // Every RAM write is tagged with the serial number of the job that made it,
+  // and the reads that use the three words check their writer. This looks
+  // inside the design, which the ports alone cannot show.
+  int job_serial = 0;
+  bit job_took = 1'b0;
+  bit job_wrote = 1'b0;
+  int word_writer[wc_pdelay_pkg::RAM_WORDS];
+  int responder_writer[NP];
+  bit serial_dropped[int];
+  int alu_serials[$];
+  int dropped_writers = 0;
+  int writer_checks = 0;
+
+  function automatic int port_word(int p, wc_pdelay_pkg::word_e word);
+    return 12 * p + int'(word);
+  endfunction
+
+  function automatic void check_writer(int serial, int word, string reader);
+    writer_checks++;
+    if (serial_dropped.exists(serial)) begin
+      $error("%s: word %0d was last written by withdrawn job %0d", reader, word, serial);
+      errors++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alu_serials.delete();
+    end else begin
+      wc_pdelay_pkg::op_e op;
+      int p;
+      int address;
+      op = dut.job_op;
+      p = int'(dut.job_port);
+      address = int'(dut.ram_addr);
+      if (dut.alu_rsp_valid) begin
+        int serial;
+        serial = alu_serials.pop_front();
+        if (dut.result_write) word_writer[dut.result_addr] = serial;
+      end
+      if (op != wc_pdelay_pkg::OP_IDLE) begin
+        if (dut.fire && dut.seq_ram_en && dut.seq_ram_we) begin
+          word_writer[address] = job_serial;
+          job_wrote = 1'b1;
+          if (address == port_word(p, wc_pdelay_pkg::W_STAT) &&
+              op inside {wc_pdelay_pkg::OP_RX_RESP, wc_pdelay_pkg::OP_INIT})
+            responder_writer[p] = job_serial;
+        end
+        if (dut.fire && dut.seq_ram_en && !dut.seq_ram_we) begin
+          if (op == wc_pdelay_pkg::OP_RX_FUP && dut.job.state == wc_pdelay_pkg::X_WAIT_FUP &&
+              address == port_word(p, wc_pdelay_pkg::W_RSP_CLK)) begin
+            check_writer(word_writer[address], address, "follow-up source clockIdentity");
+            check_writer(responder_writer[p], port_word(p, wc_pdelay_pkg::W_STAT),
+                         "follow-up source portNumber");
+          end
+          if (op >= wc_pdelay_pkg::OP_C_START &&
+              (address == port_word(p, wc_pdelay_pkg::W_T4A) ||
+               address == port_word(p, wc_pdelay_pkg::W_T4B)))
+            check_writer(word_writer[address], address, "t4 of the computation");
+        end
+        if (dut.seq_alu_load) begin
+          alu_serials.push_back(job_serial);
+          job_wrote = 1'b1;
+        end
+        if (dut.rx_ready) job_took = 1'b1;
+        if (dut.fx.finish && !job_took && op inside {wc_pdelay_pkg::OP_RX_REQ,
+            wc_pdelay_pkg::OP_RX_RESP, wc_pdelay_pkg::OP_RX_FUP, wc_pdelay_pkg::OP_RX_DISCARD}) begin
+          serial_dropped[job_serial] = 1'b1;
+          if (job_wrote) dropped_writers++;
+        end
+      end else if (dut.start_op != wc_pdelay_pkg::OP_IDLE) begin
+        job_serial++;
+        job_took  = 1'b0;
+        job_wrote = 1'b0;
+      end
+    end
+  end
+
+  // Lookups back to back keep the RAM busy two cycles in three
+  bit lookup_hammer = 1'b0;
+  int hammer_lookups = 0;
+
+  task automatic hammer();
+    int p;
+    p = 0;
+    while (lookup_hammer) begin
+      @(posedge clk);
+      if (lookup_valid && lookup_ready) begin
+        p = (p + 1) % NP;
+        hammer_lookups++;
+      end
+      lookup_valid <= 1'b1;
+      lookup.port  <= PORT_W'(p);
+    end
+    do @(posedge clk); while (!(lookup_valid && lookup_ready));
+    lookup_valid <= 1'b0;
+  endtask
 
   // Lookups for the relay, checked against the model
   task automatic check_port(int p);
@@ -1262,6 +1437,173 @@ module tb_pdelay;
       $error("only %0d offers withdrawn", withdrawals);
       errors++;
     end
+    if (dropped_writers == 0 || writer_checks == 0) begin
+      $error("%0d withdrawn jobs wrote words, %0d reads checked", dropped_writers, writer_checks);
+      errors++;
+    end
+  endtask
+
+  // Bound on the wait of a peer's Pdelay_Req in the bound scenarios, derived
+  // from the RTL. A request offered while the unit is ready (sequencer free
+  // with nothing of higher priority, transmit register free, ALU request
+  // register empty) is taken by the offer's fourth cycle, lookups taking at
+  // most two of its RAM cycles. So it waits only while the unit is busy, plus
+  // at most one retry period after each busy stretch. Busy time comes from
+  // finite work, one exchange and one answer per port (port_busy: each job
+  // with its longest ALU and RAM waits, every ALU operation from load to
+  // result, the transmit register from load to acceptance). A busy stretch
+  // starts only at an input (tick, two reports, three arrivals and the offers
+  // of three messages per port). The bound is the first offer's wait, the
+  // busy time of all ports, one retry period per input and one more, and
+  // eight cycles for each taken offer of another message. The peers'
+  // responses are not withdrawn here (response_cap 0), because a withdrawn
+  // Pdelay_Resp can wait without limit and hold up a request behind it
+  // (run_resp_starve).
+  localparam int RETRY_CYCLES = OFFER_CYCLES + HOLD_CYCLES + 1 + (NP - 1) * (OFFER_CYCLES + 1);
+  localparam int INPUTS_PER_PORT = 9;
+
+  function automatic longint job_cycles(int steps, int alu_steps, int ram_steps);
+    return longint'(steps + 1 + alu_steps * (ALU_WAIT + DIV_CYCLES) + 3 * ram_steps + 8);
+  endfunction
+
+  function automatic longint port_busy();
+    longint busy;
+    // tick, Pdelay_Req report, Pdelay_Resp, Pdelay_Resp_Follow_Up
+    busy = job_cycles(2, 0, 2) + job_cycles(3, 1, 2) + job_cycles(5, 2, 3) + job_cycles(3, 1, 2);
+    // start, rate, division, meanLinkDelay, sum, threshold and commit steps
+    busy += job_cycles(12, 4, 8) + 3 * job_cycles(3, 1, 2) + job_cycles(6, 2, 5) +
+        job_cycles(3, 1, 2) + job_cycles(3, 0, 3);
+    // a peer's request taken, then the report of its Pdelay_Resp
+    busy += job_cycles(2, 1, 2) + job_cycles(3, 1, 2);
+    // sixteen ALU operations
+    busy += 16 * longint'(ALU_WAIT + 2 * DIV_CYCLES + 1);
+    // transmit register: Pdelay_Req, then Pdelay_Resp and follow-up from their conversions
+    busy += longint'(TX_WAIT + 1) + 2 * longint'(ALU_WAIT + 2 * DIV_CYCLES + ALU_CYCLES + TX_WAIT + 2);
+    return busy;
+  endfunction
+
+  function automatic longint take_bound();
+    return longint'((NP - 1) * (OFFER_CYCLES + 1)) + longint'(NP) * port_busy() +
+        longint'(NP * INPUTS_PER_PORT + 1) * RETRY_CYCLES + longint'(NP * 3 * 8);
+  endfunction
+
+  // After the take: the conversion of t2, then the wait for wc_msg
+  function automatic longint answer_bound();
+    return take_bound() + longint'(ALU_WAIT + 2 * DIV_CYCLES + ALU_CYCLES + TX_WAIT + 2);
+  endfunction
+
+  task automatic bound_environment(bit on, int cap);
+    if (on) begin
+      pct_withdraw = 100;
+      withdraw_age = OFFER_CYCLES;
+      hold_min = 1;
+      hold_max = HOLD_CYCLES;
+      response_cap = cap;
+      tx_wait = TX_WAIT;
+      alu_wait = ALU_WAIT;
+      cnt_ready_pct = 100;
+      lookup_hammer = 1'b1;
+      fork
+        hammer();
+      join_none
+    end else begin
+      pct_withdraw = 0;
+      withdraw_age = 4;
+      response_cap = -1;
+      tx_wait = 0;
+      alu_wait = 0;
+      cnt_ready_pct = 70;
+      lookup_hammer = 1'b0;
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
+  function automatic bit all_answered();
+    for (int p = 0; p < NP; p++) if (answer[p].active && !answer[p].resp_seen) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Ten peers' Pdelay_Reqs due in the same cycle, at a random point of the
+  // exchanges that every port starts with a tick, while each offer not taken
+  // is withdrawn at its fifth cycle, wc_msg and the ALU keep every request
+  // waiting and lookups keep the RAM busy
+  task automatic run_req_bound();
+    for (int i = 0; i < 4; i++) interval(i >= 3);
+    bound_environment(1'b1, 0);
+    for (int round = 0; round < 16; round++) begin
+      longint at;
+      longint waited;
+      for (int p = 0; p < NP; p++) tick(p);
+      repeat ($urandom_range(0, 2600)) @(posedge clk);
+      at = cycle;
+      for (int p = 0; p < NP; p++) send_request_to_dut(p, at, 1'b0, 10);
+      waited = 0;
+      while (!all_answered() && waited < answer_bound() + 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (TICK_CYCLES) @(posedge clk);
+      for (int p = 0; p < NP; p++) begin
+        if (!answer[p].resp_seen || answer[p].fup_seen != answer[p].fup_expected) begin
+          $error("port %0d round %0d: resp %0b fup %0b/%0b", p, round, answer[p].resp_seen,
+                 answer[p].fup_seen, answer[p].fup_expected);
+          errors++;
+        end
+        answer[p].active = 1'b0;
+      end
+    end
+    bound_environment(1'b0, -1);
+    for (int i = 0; i < 3; i++) interval(1'b1);
+    $display("Pdelay_Req waits: take %0d cycles (bound %0d), answer %0d cycles (bound %0d)",
+             take_longest, take_bound(), answer_longest, answer_bound());
+    if (take_longest > take_bound() || answer_longest > answer_bound()) begin
+      $error("a Pdelay_Req waited longer than the bound");
+      errors++;
+    end
+    if (request_withdrawals < 100) begin
+      $error("only %0d Pdelay_Req offers withdrawn", request_withdrawals);
+      errors++;
+    end
+  endtask
+
+  // The same environment, but every offer not taken is withdrawn at its fifth
+  // cycle, as the dispatch does while frames for other consumers keep coming.
+  // A matching Pdelay_Resp is taken in its step 4, which is the seventh cycle
+  // of an offer at the earliest, so it is never taken. The peers' requests come
+  // after the responses of the ports' own exchanges and wait behind them.
+  task automatic run_resp_starve();
+    longint at;
+    for (int i = 0; i < 4; i++) interval(i >= 3);
+    bound_environment(1'b1, -1);
+    for (int p = 0; p < NP; p++) tick(p);
+    repeat (3000) @(posedge clk);
+    at = cycle;
+    for (int p = 0; p < NP; p++) send_request_to_dut(p, at, 1'b0, 10);
+    repeat (answer_bound() + 1000) @(posedge clk);
+    $display("after %0d cycles: %0d Pdelay_Resp offers withdrawn, %0d taken",
+             answer_bound() + 1000, response_withdrawals, responses_taken);
+    for (int p = 0; p < NP; p++) begin
+      if (!answer[p].resp_seen) begin
+        $error("port %0d: Pdelay_Req not answered within the bound of %0d cycles", p,
+               answer_bound());
+        errors++;
+      end
+    end
+    if (dropped_writers == 0) begin
+      $error("no withdrawn job wrote a word");
+      errors++;
+    end
+    bound_environment(1'b0, -1);
+    repeat (TICK_CYCLES) @(posedge clk);
+    for (int p = 0; p < NP; p++) begin
+      if (!answer[p].resp_seen || answer[p].fup_seen != answer[p].fup_expected) begin
+        $error("port %0d: resp %0b fup %0b/%0b after the traffic stopped", p,
+               answer[p].resp_seen, answer[p].fup_seen, answer[p].fup_expected);
+        errors++;
+      end
+      answer[p].active = 1'b0;
+    end
+    for (int i = 0; i < 3; i++) interval(1'b1);
   endtask
 
   task automatic run_random();
@@ -1313,6 +1655,8 @@ module tb_pdelay;
       "random": run_random();
       "restart": run_restart();
       "withdraw": run_withdraw();
+      "req_bound": run_req_bound();
+      "resp_starve": run_resp_starve();
       default: begin
         $error("unknown scenario %s", scenario);
         errors++;
@@ -1323,6 +1667,10 @@ module tb_pdelay;
     $display(
         "scenario %s: %0d checks, %0d responder exchanges, %0d ALU operations, %0d withdrawals",
         scenario, checks_done, answers_checked, alu_ops, withdrawals);
+    $display(
+        "withdrawn: %0d Pdelay_Req, %0d Pdelay_Resp; Pdelay_Resp taken %0d times, at offer cycle %0d at the earliest; %0d withdrawn jobs wrote words, %0d reads checked; %0d background lookups",
+        request_withdrawals, response_withdrawals, responses_taken, response_shortest,
+        dropped_writers, writer_checks, hammer_lookups);
     begin
       int lost;
       int multiple;
