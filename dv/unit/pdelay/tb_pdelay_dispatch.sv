@@ -213,9 +213,10 @@ module tb_pdelay_dispatch;
 
   // Sync frames for wc_sync on ports 1 to 9 at the line rate of minimum
   // frames, until traffic_on falls ("wire") or for BURST_FRAMES frames a port
-  // ("burst")
+  // ("burst"), or one every sync_period cycles on each port ("period")
   bit traffic_on = 1'b0;
   int syncs_sent = 0;
+  int sync_period = 0;
 
   task automatic run_traffic();
     longint next_send[NP];
@@ -228,11 +229,12 @@ module tb_pdelay_dispatch;
       @(posedge clk);
       for (int p = 1; p < NP; p++) begin
         if (cycle >= next_send[p] &&
-            (traffic == "wire" || sequence_id[p] < 16'((p << 8) + BURST_FRAMES))) begin
+            (traffic != "burst" || sequence_id[p] < 16'((p << 8) + BURST_FRAMES))) begin
           emit(p, MSG_SYNC, 44, sequence_id[p], PEER_ID + 64'(p), '0, '0);
           sequence_id[p]++;
           syncs_sent++;
           next_send[p] = cycle + (CFG.xgmii_ports[p] ? XGMII_FRAME_CYCLES : GMII_FRAME_CYCLES);
+          if (traffic == "period") next_send[p] = cycle + sync_period;
         end
       end
     end
@@ -293,6 +295,7 @@ module tb_pdelay_dispatch;
     wc_port_id_t us;
     wc_port_id_t nobody;
     if (!$value$plusargs("traffic=%s", traffic)) traffic = "wire";
+    if (!$value$plusargs("period=%d", sync_period)) sync_period = 100;
     regs = '0;
     regs.clock_identity = OWN_ID;
     regs.lclk_increment = 24'h238E4;
