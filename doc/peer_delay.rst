@@ -42,7 +42,8 @@ before it only read the RAM or write words that nothing uses until the message
 has been taken, and a second run writes them again. When ``rx_valid`` falls before that step, the job ends at once
 without effect, and the message runs as a new job when it is offered again. For
 example, a Pdelay_Req is taken in the step that asks for its Pdelay_Resp, so it
-is answered once however often it is offered.
+is answered once however often it is offered. What the withdrawals cost in time
+is described under Answer delay.
 
 Stored times keep the low 17 bits of the seconds. Every difference we take is
 between two times of the same clock less than 2^15 s apart. When the two
@@ -253,6 +254,43 @@ wait.
 Transmit requests have ``port_mask`` with one bit set, ``domain`` 0 and
 ``ref_id`` = {11'b0, request parity, port}.
 
+Answer delay
+------------
+
+A Pdelay_Req that is offered while the unit is free is taken within the first
+four cycles of the offer, and its Pdelay_Resp is asked for in that cycle.
+Otherwise it waits while the sequencer, the transmit register or the ALU
+request register holds other work. Each port brings a fixed amount of such
+work in an interval (one exchange and one answer), so the wait is bounded. The
+testbench derives the bound for the environment of ``pdelay_req_bound``. There
+every offer that is not taken is withdrawn in its fifth cycle and offered again
+up to 64 cycles later, ``wc_msg`` takes each request in its 64th cycle, the ALU
+grants each request in its eighth cycle and none while our division runs, and
+lookups keep the RAM busy two cycles in three. The bound is then 38,058 cycles
+from the first cycle the frame could be offered to its take, and 38,210 cycles
+to the acceptance of its Pdelay_Resp. We charge every piece of work with its
+longest waits and one retry period, so the bound is loose. Ten requests that
+arrive together at random points of the ports' own exchanges waited at most
+2,708 cycles for the take and 2,787 for the answer (seeds 1 and 2), and at most
+3,199 cycles for the take on six further seeds run outside the list. Most of
+that is the transmit register, through which some thirty requests pass one at a
+time. Both figures are far below the 2^20 cycles within which a timestamp must
+be converted. Note that neither ``wc_msg`` nor the ALU specifies how long a
+request of ours may wait, so the 64 and 8 cycles are our assumptions.
+
+The bound assumes that the responses of the port are taken. A matching
+Pdelay_Resp is taken in step 4 of its job, because steps 1 and 2 write the RAM
+and step 4 waits until the ALU has taken the t4 conversion of step 3. That is
+the seventh cycle of an offer at the earliest, and about the twentieth with the
+waits above. The receive dispatch may withdraw an offer in its fifth cycle
+whenever a frame for another consumer waits (Receive dispatch, Offer,
+withdrawal and order). As long as such frames keep coming, the response is not
+taken, and the Pdelay messages of its port behind it wait too. For example, a
+burst of twelve Syncs on each of the nine other ports at the line rate held a
+response for 380 cycles (``pdelay_dispatch_burst``, bound 3,745 cycles), while
+a steady stream of minimum Sync frames at the line rate held it for as long as
+the stream lasted (``pdelay_dispatch_wire``, a known issue).
+
 Lookups
 -------
 
@@ -360,8 +398,11 @@ The unit testbench has its own model of the ALU operations and of this page,
 a peer per port with its own clock offset, rate (up to 100 ppm) and link delay
 (5 ns to 500 ns), and a stand-in for ``wc_msg``. Peer times are exact to
 2^-16 ns, so the checks hold the design to the equations above within 1 ns
-and 0.1 ppm, and the model to the true link within the same bounds. Every test
-starts from random initial state in the design.
+and 0.1 ppm, and the model to the true link within the same bounds. Each of
+its tests starts from random initial state in the design. The last two tests
+below use a second testbench, ``tb_pdelay_dispatch``, in which the unit takes
+its messages from ``wc_rx_dispatch``. It starts from reset, and its ALU and
+``wc_msg`` stand-ins take every request at once.
 
 .. list-table::
    :header-rows: 1
@@ -400,7 +441,30 @@ starts from random initial state in the design.
        again up to 64 cycles later, with other ports' messages passing them,
        while every port answers requests and measures its link. Each request
        gets one Pdelay_Resp and one follow-up, and no response counts twice
+   * - ``pdelay_req_bound``
+     - ten Pdelay_Reqs in the same cycle at random points of the ports' own
+       exchanges, sixteen times, in the environment of Answer delay. The
+       longest take and answer must stay within its bound
+   * - ``pdelay_resp_starve``
+     - the same, with every offer of a response also withdrawn in its fifth
+       cycle. No Pdelay_Resp is taken, and the requests behind them wait past
+       the bound (known issue)
+   * - ``pdelay_dispatch_burst``
+     - ``wc_rx_dispatch`` and this unit together. A Pdelay_Resp and then a
+       Pdelay_Req on port 0 among twelve Syncs on each other port at the line
+       rate. The request must be answered within 3,745 cycles of its frame
+   * - ``pdelay_dispatch_wire``
+     - the same with a steady stream of Syncs at the line rate. The
+       Pdelay_Resp is not taken while it lasts (known issue)
 
-All eleven tests pass on their seeds (two to four each). In ``make synth``,
-which keeps every module's ports, the unit has 739 flip-flops of its
-allocation of 800.
+In every test of ``tb_pdelay`` the testbench also tags each RAM write with the
+job that made it. A read that uses the responder portNumber of W_STAT,
+W_RSP_CLK or t4 must not find a word last written by a job whose offer was
+withdrawn before its take. In ``pdelay_withdraw`` about 170 such jobs wrote
+words and some 750 reads were checked on each seed. The check looks inside the
+unit, and it has not been shown to catch a planted fault.
+
+All tests but ``pdelay_resp_starve`` and ``pdelay_dispatch_wire`` pass on
+their seeds (one to four each). Those two fail and are listed in
+``dv/known_issues.list``. In ``make synth``, which keeps every module's ports,
+the unit has 739 flip-flops of its allocation of 800.

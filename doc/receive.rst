@@ -360,8 +360,12 @@ passed over while other work waits, until its ready is seen high or 64 cycles
 have passed, and then they are offered again from the start. An offer is also
 withdrawn, at once, when ``port_up`` of its port goes low. A consumer must
 therefore accept only in a cycle where its valid is high, and must not count on
-a valid staying up. Each frame is read and validated again whenever it is
-offered again, so a register change in between applies to it.
+a valid staying up. Note that while other work waits an offer may last only
+five cycles. ``wc_pdelay`` takes a matching Pdelay_Resp in the seventh cycle at
+the earliest, so a steady stream of frames for the other consumers keeps it,
+and the Pdelay messages of its port behind it, from being taken (peer delay
+specification, Answer delay). Each frame is read and validated again whenever
+it is offered again, so a register change in between applies to it.
 
 The newer frame of a port is not taken while the older frame of the same port
 waits for, or is offered to, the same consumer. Messages of one port to one

@@ -6,6 +6,31 @@ a line and a reason each, where they do not fail ``make test``. This page
 gives the detail behind that list and the open items that are not test
 failures. The README keeps one line for each.
 
+Tests that fail
+---------------
+
+``pdelay_resp_starve`` and ``pdelay_dispatch_wire`` fail. A matching
+Pdelay_Resp is taken in the seventh cycle of its offer at the earliest (about
+the twentieth with busy RAM and ALU), but the receive dispatch may withdraw an
+offer in its fifth cycle whenever a frame for another consumer waits. Under
+steady traffic for ``wc_sync`` or ``wc_bmca`` the response is not taken while
+the traffic lasts, and neither are the Pdelay messages behind it on its port.
+Nine ports each sending a Sync every 100 cycles did this, and every 150 cycles
+did not (``tb_pdelay_dispatch`` with ``+traffic=period``, seed 1, run outside
+the list). The message rates of 802.1AS are far lower, and a burst of twelve
+messages per port at the line rate held a response for 380 cycles
+(``pdelay_dispatch_burst``). A flood of gPTP frames would hold it as long as
+the flood lasts. By reading of the unit, a message held past 2^20 cycles would
+then have its timestamp converted wrongly, which has not been simulated.
+
+The smallest fix we see is for ``wc_pdelay`` to show that a job has started on
+the offered message, and for the dispatch not to withdraw that offer until the
+job ends. That fix has not been tried. A longer shortest offer alone does not
+do, because the take waits for RAM and ALU cycles. With a copy of the testbench
+whose offers last longer, run outside the list, offers of 16 cycles still
+starved the responses of ``pdelay_resp_starve``, and offers of 21 cycles let
+them through.
+
 Runs not made
 -------------
 
@@ -69,11 +94,16 @@ Open items that are not test failures
   port's Announce can replace the kept path-trace stream while a slave
   Announce is away, and the path refresh then falls to "unchanged" for one
   Announce interval.
-- A Pdelay_Req whose offer keeps being withdrawn while the peer delay RAM or
-  its transmit register is busy is answered late, and no bound on that delay
-  is shown. A job dropped on a withdrawal leaves the words it wrote before
-  the take, which no step reads before a later message rewrites them (by
-  reading of the unit, no test aims at it).
+- A Pdelay_Req whose offer keeps being withdrawn waits for its take only
+  while the peer delay unit is busy with a bounded amount of work. In the
+  environment of ``pdelay_req_bound`` the bound is 38,058 cycles, and the
+  longest wait measured was 2,708 cycles on its seeds and 3,199 on six more
+  (peer delay specification, Answer delay). The bound takes 64 cycles for ``wc_msg`` to accept a request and 8
+  for an ALU grant, and neither unit specifies a limit for those waits. A job
+  dropped on a withdrawal leaves the words it wrote before the take. In every
+  test of ``tb_pdelay`` the testbench checks that no read which uses them
+  finds a word last written by such a job. That check looks inside the unit,
+  and it has not been shown to catch a planted fault.
 - A lookup of the peer delay unit can return the new neighborRateRatio with
   the meanLinkDelay of the exchange before (peer delay specification,
   Lookups), so a relay can carry a delay one exchange old. In
