@@ -462,7 +462,11 @@ job that made it. A read that uses the responder portNumber of W_STAT,
 W_RSP_CLK or t4 must not find a word last written by a job whose offer was
 withdrawn before its take. In ``pdelay_withdraw`` about 170 such jobs wrote
 words and some 750 reads were checked on each seed. The check looks inside the
-unit, and it has not been shown to catch a planted fault.
+unit. On a copy of the unit with a planted fault of two lines (the response's
+job moves the exchange on to the follow-up before its take, and its second run
+keeps that state) it failed on both seeds of ``pdelay_withdraw``. A withdrawn
+message is offered again before any later message of its port, and its second
+run writes the same words, so we found no one-line fault that it catches.
 
 All tests but ``pdelay_resp_starve`` and ``pdelay_dispatch_wire`` pass on
 their seeds (one to four each). Those two fail and are listed in

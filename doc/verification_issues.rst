@@ -102,8 +102,9 @@ Open items that are not test failures
   for an ALU grant, and neither unit specifies a limit for those waits. A job
   dropped on a withdrawal leaves the words it wrote before the take. In every
   test of ``tb_pdelay`` the testbench checks that no read which uses them
-  finds a word last written by such a job. That check looks inside the unit,
-  and it has not been shown to catch a planted fault.
+  finds a word last written by such a job. That check looks inside the unit.
+  It caught a planted fault of two lines on a copy of the unit, and we found
+  no one-line fault that it catches (peer delay specification, Verification).
 - A lookup of the peer delay unit can return the new neighborRateRatio with
   the meanLinkDelay of the exchange before (peer delay specification,
   Lookups), so a relay can carry a delay one exchange old. In
