@@ -276,7 +276,10 @@ arrive together at random points of the ports' own exchanges waited at most
 that is the transmit register, through which some thirty requests pass one at a
 time. Both figures are far below the 2^20 cycles within which a timestamp must
 be converted. Note that neither ``wc_msg`` nor the ALU specifies how long a
-request of ours may wait, so the 64 and 8 cycles are our assumptions.
+request of ours may wait, so the 64 and 8 cycles are our assumptions. In the
+chip the dispatch can also take longer than the testbench to offer a withdrawn
+frame again, because frames of other ports that wait are offered first, and
+that lengthens the retry period of the bound.
 
 The bound assumes that the responses of the port are taken. A matching
 Pdelay_Resp is taken in step 4 of its job, because steps 1 and 2 write the RAM

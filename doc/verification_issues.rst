@@ -95,7 +95,8 @@ Open items that are not test failures
   Announce is away, and the path refresh then falls to "unchanged" for one
   Announce interval.
 - A Pdelay_Req whose offer keeps being withdrawn waits for its take only
-  while the peer delay unit is busy with a bounded amount of work. In the
+  while the peer delay unit is busy with a bounded amount of work, unless a
+  Pdelay_Resp of its port waits ahead of it (Tests that fail). In the
   environment of ``pdelay_req_bound`` the bound is 38,058 cycles, and the
   longest wait measured was 2,708 cycles on its seeds and 3,199 on six more
   (peer delay specification, Answer delay). The bound takes 64 cycles for ``wc_msg`` to accept a request and 8
