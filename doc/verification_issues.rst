@@ -99,13 +99,14 @@ Open items that are not test failures
   Pdelay_Resp of its port waits ahead of it (Tests that fail). In the
   environment of ``pdelay_req_bound`` the bound is 38,058 cycles, and the
   longest wait measured was 2,708 cycles on its seeds and 3,199 on six more
-  (peer delay specification, Answer delay). The bound takes 64 cycles for ``wc_msg`` to accept a request and 8
-  for an ALU grant, and neither unit specifies a limit for those waits. A job
-  dropped on a withdrawal leaves the words it wrote before the take. In every
-  test of ``tb_pdelay`` the testbench checks that no read which uses them
-  finds a word last written by such a job. That check looks inside the unit.
-  It caught a planted fault of two lines on a copy of the unit, and we found
-  no one-line fault that it catches (peer delay specification, Verification).
+  (peer delay specification, Answer delay). The bound takes 64 cycles for
+  ``wc_msg`` to accept a request and 8 for an ALU grant, and neither unit
+  specifies a limit for those waits. A job dropped on a withdrawal leaves the
+  words it wrote before the take. In every test of ``tb_pdelay`` the
+  testbench checks that no read which uses them finds a word last written by
+  such a job. That check looks inside the unit. It caught a planted fault of
+  two lines on a copy of the unit, and we found no one-line fault that it
+  catches (peer delay specification, Verification).
 - A lookup of the peer delay unit can return the new neighborRateRatio with
   the meanLinkDelay of the exchange before (peer delay specification,
   Lookups), so a relay can carry a delay one exchange old. In
