@@ -605,7 +605,5 @@ Report rows are filled in place and hold the lane as one bit.
      - 550
      - 550
 
-In the product build (``make synth``) each GMII transmit half counts 491
-flip-flops and each XGMII half 509, with the slot in use. The report FIFO
-there keeps 230 bits instead of 250, because synthesis removes the report bits
-that the message engine never reads.
+In the product build (``make synth``) the ten transmit halves count 5,146
+flip-flops, the stand-alone figures above for eight GMII and two XGMII halves.
