@@ -181,6 +181,10 @@ module tb_msg;
   localparam logic [63:0] CLOCK_ID = 64'h0011_22FF_FE33_4455;
   localparam logic [47:0] MAC_BASE = 48'h0200_5E10_20F0;
   logic [7:0] log_sync[NP][ND];
+  logic [7:0] log_announce[NP][ND];
+  logic [7:0] log_signaling[NP][ND];
+  logic [63:0] path_entries[ND][$];
+  bit path_tlv[ND];
 
   initial begin
     regs = '0;
@@ -315,11 +319,7 @@ module tb_msg;
   // Path traces as wc_bmca keeps them: the entries of each domain, or no
   // path-trace TLV at all. The read port answers a beat with frame bytes
   // 80 + 8j to 87 + 8j of the Announce, made from the TLV bytes.
-  logic [63:0] path_entries[ND][$];
-  bit path_tlv[ND];
   int pt_ready_pct = 100;
-  logic [7:0] log_announce[NP][ND];
-  logic [7:0] log_signaling[NP][ND];
 
   function automatic bytes_t path_tlv_bytes(input int dom);
     bytes_t q;
@@ -547,6 +547,13 @@ module tb_msg;
   longint last_rpt_due[NP];
   longint last_cpl_due[NP];
   bit stale_frame[NP];
+  bit axis_held[NP];
+
+  // Sync frames by step, and an Ethernet dump of the one-step ones for tshark
+  int one_step_frames[NP][ND];
+  int two_step_frames[NP][ND];
+  int two_step_routed[NP];
+  int os_dump = 0;
 
   initial begin
     for (int p = 0; p < NP; p++) begin
@@ -829,7 +836,6 @@ module tb_msg;
 
   // AXI4-Stream rules at every port: a beat once offered stays offered and
   // unchanged until the MAC takes it, and no offered field is unknown
-  bit axis_held[NP];
   logic [63:0] held_data[NP];
   logic [7:0] held_keep[NP];
   logic held_last[NP];
@@ -2311,14 +2317,10 @@ module tb_msg;
   // ------------------------------------------------------------------
   // One-step slots: a model of each transmit shim's slot and handshake
   // ------------------------------------------------------------------
-  int one_step_frames[NP][ND];
-  int two_step_frames[NP][ND];
-  int two_step_routed[NP];
   // domain words 0 and 2 as wc_sync writes them for one-step Syncs
   logic [CTX_DATA_W-1:0] domain_word0[ND];
   logic [CTX_DATA_W-1:0] domain_word2[ND];
   // an Ethernet dump of the one-step frames for tshark
-  int os_dump = 0;
   bit verbose = 0;
   int os_dumped = 0;
   string os_dump_path;
