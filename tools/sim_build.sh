@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# sim_build.sh FILELIST TOP LOG: compiles and elaborates a testbench without running it
-set -u
-filelist=$1; top=$2; log=$3
-poppy elab -f "$filelist" --top "$top" > "$log" 2>&1
+# sim_build.sh FILELIST TOP SEED LOG [randinit=MODULE] [+plusarg ...]: builds a test with the
+# options of its run, as sim_run.sh takes them, and runs nothing
+SIM_BUILD_ONLY=1 exec "$(dirname "$0")/sim_run.sh" "$@"

@@ -9,4 +9,16 @@ for word in "$@"; do
     *) args+=("$word") ;;
   esac
 done
-poppy sim --threads 1 -f "$filelist" --top "$top" --seed "$seed" "${args[@]}" >"$log" 2>&1
+
+# sim_build.sh sets SIM_BUILD_ONLY, so a build check always takes the options of the run
+mode=sim
+[ -n "${SIM_BUILD_ONLY:-}" ] && mode=elab
+rm -f "$log.status"
+poppy "$mode" --threads 1 -f "$filelist" --top "$top" --seed "$seed" --status "$log.status" "${args[@]}" >"$log" 2>&1
+result=$?
+
+# A design the simulator refused never ran, and the mutant runs must not take that for a failed check
+if [ "$(awk '{ print $1; exit }' "$log.status" 2>/dev/null)" = refused ]; then
+  echo "BUILD FAILED: the simulator refused the design" >>"$log"
+fi
+exit $result
