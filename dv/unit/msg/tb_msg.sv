@@ -3194,6 +3194,7 @@ module tb_msg;
           // Pdelay threads leave every flag served now and then, so we hold the offer
           // for up to 200 cycles until some flag waits again. The flags are read at the
           // falling edge, where they are settled in every simulator.
+          // wc_msg internals kept: no port shows a waiting flag until its frame streams
           @(negedge clk);
           tries = 0;
           while (!bmca_tx_room[p] || (dut.u_pending.candidate == '0 && tries < 200)) begin

@@ -36,34 +36,6 @@ module tb_sync;
     logic cancel;
   } sync_expect_t;
 
-  // Clock, reset and LocalClock
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  units_t now_units;
-  wc_time_t now;
-  logic [COUNT_W-1:0] count;
-  longint unsigned cycle = 0;
-
-  always #1.111 clk = ~clk;
-
-  logic   clock_jump = 1'b0;
-  units_t clock_jump_value;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    now_units <= clock_jump ? clock_jump_value : now_units + units_t'(INCREMENT);
-    clock_jump <= 1'b0;
-    count <= count + 1'b1;
-    if (cycle > WATCHDOG) begin
-      $display("jobs %s %s %s, loader %s, sequencer %s", dut.jobs.g_job[0].job.state.name(),
-               dut.jobs.g_job[1].job.state.name(), dut.jobs.g_job[2].job.state.name(),
-               dut.loaded.loader.name(), dut.control.sequencer.name());
-      $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
-    end
-  end
-
-  assign now = from_units(now_units);
-
   // DUT signals
   wc_regs_t regs;
   logic [NP-1:0] port_up;
@@ -115,6 +87,34 @@ module tb_sync;
   logic cnt_ready;
   logic [NUM_IRQ-1:0] irq_set;
   int unsigned alu_ready_percent = 70;
+
+  // Clock, reset and LocalClock
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  units_t now_units;
+  wc_time_t now;
+  logic [COUNT_W-1:0] count;
+  longint unsigned cycle = 0;
+
+  always #1.111 clk = ~clk;
+
+  logic   clock_jump = 1'b0;
+  units_t clock_jump_value;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    now_units <= clock_jump ? clock_jump_value : now_units + units_t'(INCREMENT);
+    clock_jump <= 1'b0;
+    count <= count + 1'b1;
+    if (cycle > WATCHDOG) begin
+      $display("valid and ready: rx %b%b, tx %b%b, ctx %b%b, alu %b%b, one-step alu %b%b", rx_valid,
+               rx_ready, tx_valid, tx_ready, ctx_valid, ctx_ready, alu_req_valid, alu_req_ready,
+               os_alu_req_valid, os_alu_req_ready);
+      $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+    end
+  end
+
+  assign now = from_units(now_units);
 
   wc_sync #(
       .CFG(CFG)
@@ -729,6 +729,7 @@ module tb_sync;
   task automatic withdraw_rx();
     logic [$bits(wc_rx_msg_t)-1:0] junk;
     string where;
+    // wc_sync internals kept: no port shows the pairing phase each withdrawal must cover
     where = dut.control.sequencer.name();
     if (ctx_valid && ctx.write && ctx.addr == ctx_domain_addr(rx.domain, 2'd0)) begin
       where = "word 0 write raised";
@@ -1134,8 +1135,9 @@ module tb_sync;
       if (round == 6) begin
         // Reset while a one-step Sync waits for its ingress conversion
         send_onestep(0, slave0, next_sequence[0]++, 0, 300);
-        while (!(rx_valid && rx.msg_type == MSG_SYNC && rx.flags == 16'h0 && dut.control.one_step_held[0] &&
-                 !dut.ingress_ok[0]))
+        // The first look has started the ingress conversion of the offered Sync
+        while (!(rx_valid && rx.msg_type == MSG_SYNC && rx.flags == 16'h0 && alu_req_valid &&
+                 alu_req.op == ALU_CONV && alu_req.a[$bits(wc_raw_ts_t)-1:0] == rx.rx_ts))
         @(posedge clk);
         rst_n <= 1'b0;
 
@@ -1202,13 +1204,15 @@ module tb_sync;
     while (!(tx_valid && onestep_request(
         tx
     )) && cycle < start + 5000) begin
-      if (dut.control.prepare_start) prepared = cycle;
-      if (dut.jobs.terms_done) terms = cycle;
+      if (terms == 0 && ctx_valid && ctx.write && ctx.addr == ctx_domain_addr(0, 2'd2)) terms = cycle;
       @(posedge clk);
     end
     if (cycle >= start + 5000) begin
       fail("no one-step request within 5000 cycles");
     end else begin
+      // The prepare started when count was ref_count - 64
+      prepared = cycle - longint'(COUNT_W'(count - (wc_tx_body_onestep_t'(tx.body).ref_count - 64)));
+      if (prepared < start) prepared = 0;
       if ($countones(tx.port_mask) != 9) begin
         fail($sformatf("one-step request for %0d ports, expected 9", $countones(tx.port_mask)));
       end
@@ -1356,7 +1360,7 @@ module tb_sync;
         // Grandmaster change while the prepare runs: no request may follow. The
         // prepare runs beside the Follow_Up terms, so the first change also
         // cuts off the servo sample of the pairing, and the others come after it.
-        while (!dut.control.prepare_start) @(posedge clk);
+        while (!os_alu_req_valid) @(posedge clk);
         if (round == 4) begin
           wait_cycles(1 + $urandom_range(4));
           if (servo_expect[0].size() != 0) cases["gm change during prepare and terms"]++;
@@ -1436,6 +1440,8 @@ module tb_sync;
       int slave1;
       logic [15:0] waiting_sequence;
       bit waiting;
+      int returns;
+      int settled;
       slave1 = (slave + 1) % NP;
       set_roles(1, slave1, 3);
       port_up = '1;
@@ -1444,17 +1450,22 @@ module tb_sync;
       wait_cycles(20);
       waiting_sequence = next_sequence[0]++;
       send_onestep(0, slave, waiting_sequence, 0, 400);
-      while (!dut.control.prepare_start) @(posedge clk);
+      while (!os_alu_req_valid) @(posedge clk);
       msg.tx_ready_percent = 0;
       sequence_id = next_sequence[1]++;
       send_sync(1, slave1, sequence_id);
+
+      // The prepare has its request once all seven of its ALU results are back. We give
+      // it eight more cycles, with the Sync request of domain 1 still holding the channel.
       waiting = 1'b0;
+      returns = 0;
+      settled = 0;
       for (int c = 0; c < 300 && !waiting; c++) begin
         @(posedge clk);
-        for (int j = 0; j < 3; j++) begin
-          if (dut.jobs.job_tx_want[j] && dut.jobs.job_tx_one_step[j] && !dut.jobs.job_tx_shown[j])
-            waiting = 1'b1;
-        end
+        if (os_alu_rsp_valid) returns++;
+        if (returns >= 7) settled++;
+        waiting = settled > 8 && tx_valid && tx.kind == TXK_SYNC && !onestep_request(tx) &&
+            tx.ref_id == sequence_id;
       end
       if (!waiting) fail("the one-step request never waited behind another request");
       gm_change[0] = 1'b1;
@@ -2236,6 +2247,7 @@ module tb_sync;
   endtask
 
   // Directed slot timing: fixed latencies, and the context port stalled by hand
+  // wc_sync internals kept: no port shows a job that waits behind the context port
   function automatic string job_state(input int slot);
     case (slot)
       0: return dut.jobs.g_job[0].job.state.name();
@@ -2375,6 +2387,7 @@ module tb_sync;
   // master port must still get its Follow_Up.
   bit reload_clear_seen = 1'b0;
 
+  // wc_sync internals kept: no port shows which domain is loaded or that a reload waits
   always @(posedge clk) begin
     if (rst_n && dut.loaded.loader.name() == "LD_WAIT" && dut.loaded.loader_got == 3'b111 &&
         dut.domain_reset[dut.loaded.loader_domain] &&
