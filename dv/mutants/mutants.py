@@ -11,9 +11,11 @@
                                    --record writes this run's kills into kills.tsv
 
 The faults are deliberate test bugs. They are applied to a copy of the tree,
-never to the product files. Each testbench is elaborated before its first
-run, and a test whose testbench does not build is skipped, never counted as
-a kill. A survivor named in proofs.tsv counts only when
+never to the product files. Each test is elaborated with the options of its
+own run (random start module, parameters, defines, plusargs) before it runs,
+and a test that does not build that way is skipped, never counted as a kill.
+A run whose log says the simulator refused the design is skipped the same
+way. A survivor named in proofs.tsv counts only when
 its equivalence proof, rerun here on the module that holds the line, passes
 against the unmutated RTL; a proof that fails, gives no answer or times out
 fails the row. A survivor named in waivers.tsv is reported as waived on its
@@ -289,24 +291,34 @@ def run_one(row, proof=None, killer=None):
             return row, "proved", verdict
     # Tests run one at a time and the first failure ends the mutant, since the rest of the
     # list cannot change the outcome. The parallelism is across mutants instead.
-    # Every testbench is elaborated on its own before its first run, so a build error is never
-    # taken for a failed check
+    # Each test is elaborated first with the words its run passes to the simulator, so a build
+    # error that only its own options raise is never taken for a failed check. Tests that
+    # share those words share one build check.
     built = {}
     for test in tests:
-        name, filelist, top = test.split()[:3]
-        if (filelist, top) not in built:
+        name, filelist, top, seed, *flags = test.split()
+        options = [f"+{word}" if word.startswith("cases=") else word for word in flags]
+        key = (filelist, top, seed, *options)
+        if key not in built:
             log = f"build_check_{len(built)}.log"
-            built[filelist, top] = subprocess.run(["tools/sim_build.sh", filelist, top, log], cwd=copy,
-                                                  capture_output=True).returncode == 0
-        if not built[filelist, top]:
+            built[key] = subprocess.run(["tools/sim_build.sh", filelist, top, seed, log, *options], cwd=copy,
+                                        capture_output=True).returncode == 0
+        if not built[key]:
             unbuilt.setdefault(row["id"], []).append(name)
             continue
         result = subprocess.run(["dv/run_tests.sh"], cwd=copy, capture_output=True, text=True,
                                 env={**os.environ, "TEST_LIST": "mutant_tests.list", "BUILD_DIR": "build",
-                                     "JOBS": "1", "TESTS": name})
+                                     "JOBS": "1", "TESTS": name, "COVER_POINT_RUNS": ""})
         spent[row["id"]] = spent.get(row["id"], 0) + sum(int(word[4:-1]) for word in result.stdout.split()
                                                         if re.fullmatch(r"cpu=\d+s", word))
         ran[row["id"]] = ran.get(row["id"], 0) + 1
+        # A run whose design was refused never ran its checks
+        run_log = copy / "build/test" / f"{name}.s{seed}.log"
+        log_lines = run_log.read_text(errors="replace").splitlines() if run_log.exists() else []
+        if any(line.startswith("BUILD FAILED") for line in log_lines):
+            unbuilt.setdefault(row["id"], []).append(name)
+            built[key] = False
+            continue
         if any(line.startswith("FAIL") for line in result.stdout.splitlines()):
             return row, "killed", name
         if not any(line.startswith("PASS") for line in result.stdout.splitlines()):
