@@ -1186,6 +1186,8 @@ module tb_sync;
     longint unsigned start;
     longint unsigned prepared;
     longint unsigned terms;
+    wc_tx_body_onestep_t body;
+    logic [COUNT_W-1:0] since_start;
     set_roles(0, slave, 9);
     regs.one_step_enable = '1;
     msg.tx_ready_percent = 100;
@@ -1211,7 +1213,9 @@ module tb_sync;
       fail("no one-step request within 5000 cycles");
     end else begin
       // The prepare started when count was ref_count - 64
-      prepared = cycle - longint'(COUNT_W'(count - (wc_tx_body_onestep_t'(tx.body).ref_count - 64)));
+      body = wc_tx_body_onestep_t'(tx.body);
+      since_start = count - body.ref_count + COUNT_W'(64);
+      prepared = cycle - longint'(since_start);
       if (prepared < start) prepared = 0;
       if ($countones(tx.port_mask) != 9) begin
         fail($sformatf("one-step request for %0d ports, expected 9", $countones(tx.port_mask)));
