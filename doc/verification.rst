@@ -769,9 +769,13 @@ killed by it costs one test run. The file is committed as generated, so a
 clean clone runs the killers first too. With it the 78 rows took 535 CPU
 seconds instead of 800 (two at a time, on a loaded machine).
 
-Every testbench of a row is elaborated on its own before its first run. A test
-whose testbench does not build is reported as "does not build in" that test
-and skipped, and the row goes on to its next test. A row that builds in none
+Before a test of a row runs, its testbench is elaborated with the options of
+that run, which are the random start module, parameters, defines and
+plusargs of its list line. A test that does not build that way is reported
+as "does not build in" that test and skipped, and the row goes on to its next
+test. The simulator wrapper also writes ``BUILD FAILED`` into the log of a run
+whose design the simulator refused, and such a run is skipped in the same way,
+so a build error never counts as a kill. A row that builds in none
 of its tests fails as not building, and it is then one of the two kinds of row
 that may leave the table. The record only changes the order of the runs, so it
 cannot change a row's outcome.
@@ -787,6 +791,12 @@ macro holds, 32 x 64 and 512 x 8, and the mutant loses the upper half of every
 With the build check on every testbench, ``make mutants`` passed all 78 rows
 (73 killed, 5 proved) in 497 CPU seconds and under four minutes, two at a
 time at low priority on a machine at a load of about 12.
+That run used the earlier check, which elaborated each testbench once without
+the options of its runs. With the check per run, ``mutants.py run`` was
+repeated for m07 and the 27 rows of ``wc_msg`` and ``wc_sync`` that a test
+kills, and each was killed by the same test as before (316 CPU seconds, two
+at a time). The three proved rows of those units and the other units' rows
+were not rerun.
 
 A survivor is accepted in one of two ways:
 

@@ -82,16 +82,35 @@ Open items that are not test failures
 - The receive unit tests written before ``rx_gmii_stamps`` and
   ``rx_xgmii_stamps`` accept a stamp one count off. Only those two hold every
   stamp to the exact count.
-- ``mutants.py`` checks that a row builds with a separate elaboration of each
-  testbench, without the run's own options (random initial state,
-  plusargs), so a build error that only those options raise would still
-  count as a kill. Mutant m07 is caught only by the RAM macro build of
-  ``tb_ram``, since in a flop build the mutated wrapper behaves alike for
-  every size a macro holds.
-- ``tb_sync`` and ``tb_msg`` read a few signals inside the RTL to time their
-  withdrawal and load cases, and ``tb_msg`` has eight declarations used
-  before they are declared, which slang rejects. CI runs slang on the RTL
-  only.
+- Mutant m07 is caught only by the RAM macro build of ``tb_ram``
+  (``ram_macro_models``), since in a flop build the mutated wrapper behaves
+  alike for every size a macro holds.
+- The simulator takes a random start module (``randinit``) that names no
+  module of the build without a warning, and the run then has no random
+  start at all. Every ``randinit`` name in the test lists was checked
+  against its file list once, by hand, and all exist. Nothing checks a new
+  one.
+- ``tb_sync`` and ``tb_msg`` still read signals inside the RTL where a case
+  needs a state that no port shows. These are the sequencer state and
+  one-step hold of ``wc_sync``, which label each withdrawal in
+  ``sync_withdraw`` and ``sync_onestep_rx``, the job slot states in
+  ``sync_stale_write``, the loader state in ``sync_reload_clear``, and the
+  scheduler's candidates in ``msg_bmca_load``. The prepare start, the
+  one-step request waiting behind another request and the reset during an
+  ingress conversion are timed from the ports of ``wc_sync``. Each was
+  checked once against the internal signals it replaces, in seeds 1 to 3 of
+  its test. The prepare and terms cycles of ``sync_onestep_tx`` matched
+  exactly, the prepare start shows on the one-step ALU channel one cycle
+  after it, and the internal condition of the other two held wherever the
+  port condition was met. Run alone on each of the 15 test-killed rows of
+  ``wc_sync`` (``mutants.py run`` with a one-test list), the three changed
+  tests kill the rows they killed before, and ``sync_onestep_hold`` now also
+  kills m607.
+- ``make lint`` runs slang on the RTL only. Every unit testbench passes
+  ``slang -q --timescale 1ns/1ns`` with its file list, except ``tb_port_tx``,
+  which uses ``exact_checks`` before its declaration. The option gives the
+  RTL, which sets no time unit, the simulator's default of 1ns/1ns. Without
+  it, slang rejects every testbench that sets a time unit.
 - A one-step Sync whose sequenceId equals that of the last Sync the domain
   held is taken as a second look at a withdrawn offer and discarded, even
   after a receipt timeout (sync relay specification, One-step receive). So
