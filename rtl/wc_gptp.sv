@@ -323,6 +323,7 @@ module wc_gptp
   logic sync_rx_ready;
   logic pdelay_rx_valid;
   logic pdelay_rx_ready;
+  logic pdelay_rx_hold;
   logic bmca_rx_valid;
   logic bmca_rx_ready;
   logic pt_valid;
@@ -343,6 +344,7 @@ module wc_gptp
       .sync_ready  (sync_rx_ready),
       .pdelay_valid(pdelay_rx_valid),
       .pdelay_ready(pdelay_rx_ready),
+      .pdelay_hold (pdelay_rx_hold),
       .bmca_valid  (bmca_rx_valid),
       .bmca_ready  (bmca_rx_ready),
       .pt_valid    (pt_valid),
@@ -392,6 +394,7 @@ module wc_gptp
       .rx_valid        (pdelay_rx_valid),
       .rx              (rx_msg),
       .rx_ready        (pdelay_rx_ready),
+      .rx_hold         (pdelay_rx_hold),
       .tmr_valid       (tmr_valid),
       .tmr             (tmr),
       .tx_valid        (pdelay_tx_valid),

@@ -37,6 +37,7 @@ module wc_pdelay
     input  logic    rx_valid,
     input  rx_msg_t rx,
     output logic    rx_ready,
+    output logic    rx_hold,
 
     input logic        tmr_valid,
     input wc_tmr_evt_t tmr,
@@ -487,6 +488,19 @@ module wc_pdelay
     end
   end
 
+  // Offer hold. A Pdelay_Resp or Pdelay_Resp_Follow_Up job takes its message
+  // only after RAM and ALU steps, later than the dispatch may withdraw an
+  // offer, so the dispatch keeps the offer while such a job runs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_hold <= 1'b0;
+    end else if (job_op == OP_IDLE) begin
+      rx_hold <= start_op inside {OP_RX_RESP, OP_RX_FUP};
+    end else if (fx.finish) begin
+      rx_hold <= 1'b0;
+    end
+  end
+
   // Transmit register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -561,6 +575,26 @@ module wc_pdelay
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_valid && rx_ready && job_op == OP_RX_REQ && live |->
       fx.tx_load && fx.tx_kind == TXK_PDELAY_RESP);
+
+  // Offer hold
+  localparam int unsigned HOLD_MAX = 512;
+
+  a_hold_in_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rx_hold) |-> $past(rx_valid));
+
+  a_hold_is_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_hold == (job_op inside {OP_RX_RESP, OP_RX_FUP}));
+
+  // HOLD_MAX bounds a Pdelay_Resp job, the longer one. Its three RAM steps
+  // wait behind at most 15 result writes and lookups that take two cycles in
+  // three (24 cycles). Its two ALU loads wait for a fence and for requests of
+  // ours that may wait for a division of another client and then for our own
+  // (3 x 36 cycles), and for two grants. With a grant within 64 cycles that is
+  // 260 cycles. The ALU does not specify how long a grant may take, so we keep
+  // margin.
+  a_hold_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rx_hold) |-> ##[1:HOLD_MAX] !rx_hold);
 
   a_resp_has_reservation :
   assert property (@(posedge clk) disable iff (!rst_n)

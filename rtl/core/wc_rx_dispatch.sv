@@ -29,6 +29,7 @@ module wc_rx_dispatch
     input  logic    sync_ready,
     output logic    pdelay_valid,
     input  logic    pdelay_ready,
+    input  logic    pdelay_hold,
     output logic    bmca_valid,
     input  logic    bmca_ready,
 
@@ -184,6 +185,7 @@ module wc_rx_dispatch
       .sync_ready  (sync_ready),
       .pdelay_valid(pdelay_valid),
       .pdelay_ready(pdelay_ready),
+      .pdelay_hold (pdelay_hold),
       .bmca_valid  (bmca_valid),
       .bmca_ready  (bmca_ready),
       .evt_valid   (evt_valid),
@@ -262,6 +264,10 @@ module wc_rx_dispatch
   a_bmca_types :
   assert property (@(posedge clk) disable iff (!rst_n)
       bmca_valid |-> msg.msg_type inside {MSG_ANNOUNCE, MSG_SIGNALING});
+  // A Pdelay offer that wc_pdelay holds leaves only by its take or a link down
+  a_pdelay_hold_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pdelay_valid && pdelay_hold && !pdelay_ready && port_up[msg.port] |=> pdelay_valid);
   a_cnt_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       cnt_valid && !cnt_ready |=> cnt_valid && $stable(

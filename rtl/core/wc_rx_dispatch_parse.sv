@@ -3,6 +3,7 @@
 // in the output register and validates it. A valid message is offered to its
 // consumer, and an offer that is not taken is withdrawn in favour of a frame
 // for another consumer and offered again later, the frame staying in its slot.
+// An offer that wc_pdelay holds is not withdrawn for other work.
 module wc_rx_dispatch_parse
   import wc_pkg::*;
 #(
@@ -42,6 +43,7 @@ module wc_rx_dispatch_parse
     input  logic    sync_ready,
     output logic    pdelay_valid,
     input  logic    pdelay_ready,
+    input  logic    pdelay_hold,
     output logic    bmca_valid,
     input  logic    bmca_ready,
 
@@ -175,6 +177,7 @@ module wc_rx_dispatch_parse
 
   // Offer and hand-over
   logic offered_ready;
+  logic offered_hold;
   logic accept;
   logic withdraw;
   logic port_live;
@@ -200,9 +203,12 @@ module wc_rx_dispatch_parse
     endcase
   end
 
+  // Only wc_pdelay holds an offer while its job runs on it
+  assign offered_hold = dest == RX_TO_PDELAY && pdelay_hold;
+
   assign accept = state == PS_OFFER && offered_ready;
   assign withdraw = state == PS_OFFER && !offered_ready &&
-      (!port_live || (32'(offer_age) >= OFFER_MIN && other_work != '0));
+      (!port_live || (32'(offer_age) >= OFFER_MIN && other_work != '0 && !offered_hold));
 
   // Validation order. A frame shorter than its messageLength is refused before
   // the length rules, which read words that such a frame may not have.
@@ -494,6 +500,9 @@ module wc_rx_dispatch_parse
       state == PS_OFFER && !offered_ready |=> state != PS_OFFER || $stable(
       msg
   ));
+  a_no_withdraw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == PS_OFFER && offered_hold && port_live |-> !withdraw);
   a_take_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_valid |-> slot_state[take_slot] == RX_SLOT_WAIT);

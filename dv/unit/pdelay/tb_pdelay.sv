@@ -45,6 +45,7 @@ module tb_pdelay;
   logic rx_valid;
   wc_rx_msg_t rx;
   logic rx_ready;
+  logic rx_hold;
   logic tmr_valid;
   wc_tmr_evt_t tmr;
   logic tx_valid;
@@ -79,6 +80,7 @@ module tb_pdelay;
       .rx_valid        (rx_valid),
       .rx              (rx),
       .rx_ready        (rx_ready),
+      .rx_hold         (rx_hold),
       .tmr_valid       (tmr_valid),
       .tmr             (tmr),
       .tx_valid        (tx_valid),
@@ -530,7 +532,11 @@ module tb_pdelay;
   // scenarios withdraw at the dispatch's own earliest cycle (withdraw_age 5)
   // and may spare responses after a number of withdrawals (response_cap, -1
   // for never), as when the traffic for the other consumers has stopped.
+  // A held offer is kept, as the dispatch does while the link is up. With
+  // honour_hold clear the driver also withdraws held offers, to check that a
+  // job whose offer goes mid-way leaves nothing behind.
   int pct_withdraw = 0;
+  bit honour_hold = 1'b1;
   int withdraw_age = 4;
   int hold_min = 1;
   int hold_max = 64;
@@ -538,6 +544,14 @@ module tb_pdelay;
   int withdrawals = 0;
   int request_withdrawals = 0;
   int response_withdrawals = 0;
+  int held_keeps = 0;
+  int hold_length = 0;
+  int hold_longest = 0;
+
+  always @(posedge clk) begin
+    hold_length = rx_hold ? hold_length + 1 : 0;
+    if (hold_length > hold_longest) hold_longest = hold_length;
+  end
   int responses_taken = 0;
   int response_shortest = 0;
   longint offer_order;
@@ -593,7 +607,8 @@ module tb_pdelay;
       end
       rx_valid <= 1'b0;
     end else if (rx_valid && pct_withdraw != 0 && offer_age >= withdraw_age &&
-                 may_withdraw(offered_index()) && chance(pct_withdraw)) begin
+                 (!rx_hold || !honour_hold) && may_withdraw(offered_index()) &&
+                 chance(pct_withdraw)) begin
       rx_items[offered_index()].hold = cycle + $urandom_range(hold_min, hold_max);
       rx_items[offered_index()].withdrawn++;
       withdrawals++;
@@ -601,6 +616,7 @@ module tb_pdelay;
       if (rx.msg_type == MSG_PDELAY_RESP) response_withdrawals++;
       rx_valid <= 1'b0;
     end else if (rx_valid) begin
+      if (pct_withdraw != 0 && offer_age >= withdraw_age && rx_hold && honour_hold) held_keeps++;
       offer_age++;
     end else if (next_offer() >= 0) begin
       int next;
@@ -1418,6 +1434,7 @@ module tb_pdelay;
   // and one follow-up, and a response taken after a withdrawal counts once.
   task automatic run_withdraw();
     pct_withdraw = 25;
+    honour_hold = 1'b0;
     tx_ready_pct = 20;
     for (int round = 0; round < 10; round++) begin
       for (int p = 0; p < NP; p++) send_request_to_dut(p, cycle + 20 + 3 * p);
@@ -1432,6 +1449,7 @@ module tb_pdelay;
       end
     end
     pct_withdraw = 0;
+    honour_hold = 1'b1;
     tx_ready_pct = 60;
     if (withdrawals < 50) begin
       $error("only %0d offers withdrawn", withdrawals);
@@ -1456,9 +1474,8 @@ module tb_pdelay;
   // of three messages per port). The bound is the first offer's wait, the
   // busy time of all ports, one retry period per input and one more, and
   // eight cycles for each taken offer of another message. The peers'
-  // responses are not withdrawn here (response_cap 0), because a withdrawn
-  // Pdelay_Resp can wait without limit and hold up a request behind it
-  // (run_resp_starve).
+  // responses are not withdrawn here (response_cap 0), because the bound does
+  // not count their retries. run_resp_starve withdraws them.
   localparam int RETRY_CYCLES = OFFER_CYCLES + HOLD_CYCLES + 1 + (NP - 1) * (OFFER_CYCLES + 1);
   localparam int INPUTS_PER_PORT = 9;
 
@@ -1589,8 +1606,10 @@ module tb_pdelay;
         errors++;
       end
     end
-    if (dropped_writers == 0) begin
-      $error("no withdrawn job wrote a word");
+    $display("%0d offer cycles kept by the hold", held_keeps);
+    if (held_keeps == 0 || dropped_writers != 0) begin
+      $error("%0d offer cycles kept by the hold, %0d withdrawn jobs wrote words", held_keeps,
+             dropped_writers);
       errors++;
     end
     bound_environment(1'b0, -1);
@@ -1696,6 +1715,7 @@ module tb_pdelay;
         peer_ppb[p],
         as_capable[p]
     );
+    $display("longest offer hold %0d cycles", hold_longest);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

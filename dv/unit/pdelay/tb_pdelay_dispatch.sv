@@ -18,12 +18,14 @@ module tb_pdelay_dispatch;
   localparam longint TRAFFIC_CYCLES = 40_000;
 
   // Bound for a burst of twelve messages per port (Sync, Follow_Up and
-  // Announce of four domains) at the line rate. The Pdelay_Resp is withdrawn
-  // only while a frame for another consumer waits, and none waits once the last
-  // frame of the burst has arrived and been parsed (about eleven cycles, nine
-  // from pick to offer). It is offered again within one refusal of 64 cycles,
-  // is parsed and taken in its seventh offer cycle, and the Pdelay_Req behind it
-  // is parsed, taken and converted for its Pdelay_Resp.
+  // Announce of four domains) at the line rate. With the offer hold the
+  // Pdelay_Resp is normally taken on its first offer. It can still be withdrawn
+  // before its job starts, but only while a frame for another consumer waits,
+  // and none waits once the last frame of the burst has arrived and been
+  // parsed (about eleven cycles, nine from pick to offer). It is offered again
+  // within one refusal of 64 cycles, is parsed and taken in its seventh offer
+  // cycle, and the Pdelay_Req behind it is parsed, taken and converted for its
+  // Pdelay_Resp.
   localparam int BURST_FRAMES = 12;
   localparam int PARSE_CYCLES = 11;
   localparam int BURST_BOUND = BURST_FRAMES * GMII_FRAME_CYCLES + PARSE_CYCLES + 64 +
@@ -49,6 +51,7 @@ module tb_pdelay_dispatch;
   logic sync_valid;
   logic pdelay_valid;
   logic pdelay_ready;
+  logic pdelay_hold;
   logic bmca_valid;
   logic pt_valid;
   wc_pt_entry_t pt;
@@ -71,6 +74,7 @@ module tb_pdelay_dispatch;
       .sync_ready  (1'b1),
       .pdelay_valid(pdelay_valid),
       .pdelay_ready(pdelay_ready),
+      .pdelay_hold (pdelay_hold),
       .bmca_valid  (bmca_valid),
       .bmca_ready  (1'b1),
       .pt_valid    (pt_valid),
@@ -111,6 +115,7 @@ module tb_pdelay_dispatch;
       .rx_valid        (pdelay_valid),
       .rx              (msg),
       .rx_ready        (pdelay_ready),
+      .rx_hold         (pdelay_hold),
       .tmr_valid       (tmr_valid),
       .tmr             (tmr),
       .tx_valid        (tx_valid),
@@ -247,6 +252,8 @@ module tb_pdelay_dispatch;
   longint req_taken = -1;
   longint answered = -1;
   int resp_offers = 0;
+  int resp_age = 0;
+  int held_late = 0;
   int trailers_seen = 0;
   logic offered_before = 1'b0;
 
@@ -258,6 +265,8 @@ module tb_pdelay_dispatch;
     end
     if (pdelay_valid && msg.port == '0) begin
       if (msg.msg_type == MSG_PDELAY_RESP && !offered_before) resp_offers++;
+      resp_age = offered_before ? resp_age + 1 : 1;
+      if (msg.msg_type == MSG_PDELAY_RESP && pdelay_hold && resp_age > 5) held_late++;
       if (pdelay_ready && msg.msg_type == MSG_PDELAY_RESP) resp_taken = cycle;
       if (pdelay_ready && msg.msg_type == MSG_PDELAY_REQ) req_taken = cycle;
     end
@@ -339,10 +348,6 @@ module tb_pdelay_dispatch;
         $error("Pdelay_Req not answered within the bound of %0d cycles", BURST_BOUND);
         errors++;
       end
-      if (resp_offers < 2) begin
-        $error("the burst never made the dispatch withdraw the Pdelay_Resp");
-        errors++;
-      end
     end else begin
       repeat (TRAFFIC_CYCLES) @(posedge clk);
       if (resp_taken < 0 || answered < 0) begin
@@ -353,10 +358,14 @@ module tb_pdelay_dispatch;
     end
     if (traffic == "burst") while (syncs_sent < (NP - 1) * BURST_FRAMES) @(posedge clk);
     traffic_on = 1'b0;
-    $display("traffic %s: %0d Syncs, Pdelay_Resp offered %0d times", traffic, syncs_sent,
-             resp_offers);
+    $display("traffic %s: %0d Syncs, Pdelay_Resp offered %0d times, held %0d cycles past the fifth",
+             traffic, syncs_sent, resp_offers, held_late);
     for (int p = 1; p < NP; p++) while (port_q[p].size() > 0) @(posedge clk);
     repeat (2000) @(posedge clk);
+    if (held_late == 0) begin
+      $error("the Pdelay_Resp offer was never held past its fifth cycle");
+      errors++;
+    end
     if (resp_taken < 0 || req_taken < 0 || answered < 0) begin
       $error("after the traffic: Pdelay_Resp taken %0b, Pdelay_Req taken %0b, answered %0b",
              resp_taken >= 0, req_taken >= 0, answered >= 0);

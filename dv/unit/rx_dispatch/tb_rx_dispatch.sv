@@ -26,6 +26,7 @@ module tb_rx_dispatch;
   logic sync_ready;
   logic pdelay_valid;
   logic pdelay_ready;
+  logic pdelay_hold;
   logic bmca_valid;
   logic bmca_ready;
   logic pt_valid;
@@ -52,6 +53,7 @@ module tb_rx_dispatch;
       .sync_ready  (sync_ready),
       .pdelay_valid(pdelay_valid),
       .pdelay_ready(pdelay_ready),
+      .pdelay_hold (pdelay_hold),
       .bmca_valid  (bmca_valid),
       .bmca_ready  (bmca_ready),
       .pt_valid    (pt_valid),
@@ -76,6 +78,15 @@ module tb_rx_dispatch;
   int words_popped[NP];
 
   int ready_pct[3];
+
+  // Pdelay consumer that holds each offer, as wc_pdelay does while its job
+  // runs, and takes it after hold_cycles
+  bit hold_mode = 1'b0;
+  int hold_phase = 0;
+  int hold_left = 0;
+  bit held_before = 1'b0;
+  int held_withdrawn = 0;
+  int held_offers = 0;
   longint unsigned stall_until[3];
   int cnt_ready_pct = 85;
   int cnt_hold = 0;
@@ -430,6 +441,40 @@ module tb_rx_dispatch;
     return int'($urandom() % 100) < ready_pct[consumer];
   endfunction
 
+  function automatic void drive_hold();
+    if (!hold_mode) begin
+      pdelay_hold = 1'b0;
+      hold_phase  = 0;
+      return;
+    end
+    pdelay_ready = 1'b0;
+    case (hold_phase)
+      0: begin
+        if (pdelay_valid) begin
+          pdelay_hold = 1'b1;
+          hold_left   = rand_range(5, 60);
+          held_offers++;
+          hold_phase = 1;
+        end
+      end
+      1: begin
+        if (!pdelay_valid) begin
+          pdelay_hold = 1'b0;
+          hold_phase  = 0;
+        end else if (hold_left > 0) begin
+          hold_left--;
+        end else begin
+          pdelay_ready = 1'b1;
+          hold_phase   = 2;
+        end
+      end
+      default: begin
+        pdelay_hold = 1'b0;
+        hold_phase  = 0;
+      end
+    endcase
+  endfunction
+
   function automatic void drive_inputs();
     for (int p = 0; p < NP; p++) begin
       if (!presenting[p]) begin
@@ -479,6 +524,13 @@ module tb_rx_dispatch;
     sync_ready   = ready_now(C_SYNC);
     pdelay_ready = ready_now(C_PDELAY);
     bmca_ready   = ready_now(C_BMCA);
+    if (held_before && !pdelay_valid) begin
+      $error("a held Pdelay offer was withdrawn");
+      held_withdrawn++;
+      errors++;
+    end
+    drive_hold();
+    held_before = pdelay_valid && pdelay_hold && !pdelay_ready;
     // Counter back-pressure comes in bursts of up to 24 cycles
     if (cnt_hold > 0) cnt_hold--;
     else if (cnt_ready_pct < 100 && $urandom() % 40 == 0) cnt_hold = rand_range(1, 24);
@@ -781,6 +833,65 @@ module tb_rx_dispatch;
                stall_until[C_SYNC]);
     end
     wait_idle(400_000);
+  endtask
+
+  // Sync frames of ports 1 to 9 keep other work waiting while every Pdelay
+  // offer of port 0 is held for 5 to 60 cycles. None may be withdrawn. The
+  // first phase holds nothing and must see Pdelay offers withdrawn, so the
+  // traffic does press on the offers.
+  task automatic test_hold();
+    int pdelay_before;
+    int offers;
+    int taken;
+    int withdrawn;
+    bit was_valid;
+    cnt_ready_pct = 100;
+    line_rate(1'b1);
+    ready_pct = '{60, 0, 100};
+
+    // Phase 1: no hold, a Pdelay consumer that never takes
+    was_valid = 1'b0;
+    offers = 0;
+    for (int n = 0; n < 20; n++) begin
+      for (int p = 1; p < NP; p++) begin
+        build(0, 0);
+        emit(p);
+      end
+    end
+    build(2, 0);
+    emit(0);
+    repeat (3000) begin
+      @(negedge clk);
+      if (pdelay_valid && !was_valid) offers++;
+      was_valid = pdelay_valid;
+    end
+    withdrawn = offers - 1;
+    if (withdrawn < 1) begin
+      $error("hold: a Pdelay offer that was not taken was never withdrawn (%0d offers)", offers);
+      errors++;
+    end
+
+    // Phase 2: every offer held, then taken
+    pdelay_before = delivered[C_PDELAY];
+    hold_mode = 1'b1;
+    for (int n = 0; n < 30; n++) begin
+      for (int p = 1; p < NP; p++) begin
+        build(0, 0);
+        emit(p);
+      end
+      build(2 + ($urandom() % 2), 0);
+      emit(0);
+    end
+    wait_idle(400_000);
+    taken = delivered[C_PDELAY] - pdelay_before;
+    hold_mode = 1'b0;
+    if (taken != 31 || held_offers != taken || held_withdrawn != 0) begin
+      $error("hold: %0d Pdelay taken of 31, %0d offers held, %0d held withdrawn", taken,
+             held_offers, held_withdrawn);
+      errors++;
+    end
+    $display("hold: %0d withdrawals without the hold; with it %0d Pdelay taken, %0d held withdrawn",
+             withdrawn, taken, held_withdrawn);
   endtask
 
   // A refusing Sync consumer is passed over while a Pdelay frame waits
@@ -1128,6 +1239,7 @@ module tb_rx_dispatch;
     end
     sync_ready = 1'b0;
     pdelay_ready = 1'b0;
+    pdelay_hold = 1'b0;
     bmca_ready = 1'b0;
     cnt_ready = 1'b0;
     clear_expectations();
@@ -1147,6 +1259,7 @@ module tb_rx_dispatch;
       end
       "stall": test_stall();
       "refusal": test_refusal();
+      "hold": test_hold();
       "discards": test_discards();
       "domains": test_domains();
       "pdelay_domain0_off": test_pdelay_domain0_off();
