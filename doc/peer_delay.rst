@@ -42,8 +42,9 @@ before it only read the RAM or write words that nothing uses until the message
 has been taken, and a second run writes them again. When ``rx_valid`` falls before that step, the job ends at once
 without effect, and the message runs as a new job when it is offered again. For
 example, a Pdelay_Req is taken in the step that asks for its Pdelay_Resp, so it
-is answered once however often it is offered. What the withdrawals cost in time
-is described under Answer delay.
+is answered once however often it is offered. Jobs on a Pdelay_Resp or
+Pdelay_Resp_Follow_Up also hold their offer, and what the withdrawals cost in
+time is described under Answer delay.
 
 Stored times keep the low 17 bits of the seconds. Every difference we take is
 between two times of the same clock less than 2^15 s apart. When the two
@@ -285,14 +286,56 @@ The bound assumes that the responses of the port are taken. A matching
 Pdelay_Resp is taken in step 4 of its job, because steps 1 and 2 write the RAM
 and step 4 waits until the ALU has taken the t4 conversion of step 3. That is
 the seventh cycle of an offer at the earliest, and about the twentieth with the
-waits above. The receive dispatch may withdraw an offer in its fifth cycle
-whenever a frame for another consumer waits (Receive dispatch, Offer,
-withdrawal and order). As long as such frames keep coming, the response is not
-taken, and the Pdelay messages of its port behind it wait too. For example, a
-burst of twelve Syncs on each of the nine other ports at the line rate held a
-response for 380 cycles (``pdelay_dispatch_burst``, bound 3,745 cycles), while
-a steady stream of minimum Sync frames at the line rate held it for as long as
-the stream lasted (``pdelay_dispatch_wire``, a known issue).
+waits above, while the receive dispatch may withdraw an offer in its fifth
+cycle whenever a frame for another consumer waits. Without more, a steady
+stream of such frames kept the response from being taken, and the Pdelay
+messages of its port behind it waited too.
+
+We therefore hold the offer. ``rx_hold`` is a flop that is high from the cycle
+after a Pdelay_Resp or Pdelay_Resp_Follow_Up job starts to the cycle after it
+ends, and the dispatch does not withdraw a held offer while the port is up
+(Receive dispatch, Offer, withdrawal and order). A job that starts in the first
+four cycles of its offer therefore reaches its take or its discard. One that
+starts later, because the sequencer was busy, can still lose its offer, and it
+runs again when the message comes back. A Pdelay_Req job holds nothing,
+because its take waits for the transmit register and so for ``wc_msg``.
+
+An assertion checks that a hold lasts at most 512 cycles. The three RAM steps
+wait behind at most 15 result writes and the lookups (24 cycles), and the two
+ALU loads behind a fence and up to three divisions (108 cycles) and two grants,
+which makes 260 cycles with a grant within 64. The dispatch offers nothing else
+while an offer is held, so a hold delays the messages of ``wc_sync`` and
+``wc_bmca`` by its length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Other traffic
+     - Pdelay_Resp offers
+     - Resp taken
+     - Req taken
+     - Req answered
+   * - ``pdelay_dispatch_burst``
+     - twelve Syncs per port on ports 1 to 9 at the line rate
+     - 1
+     - 114
+     - 157
+     - 166
+   * - ``pdelay_dispatch_wire``
+     - minimum Syncs on ports 1 to 9 at the line rate, 40,000 cycles
+     - 1
+     - 33
+     - 118
+     - 127
+
+Times are in cycles from the end of each frame, from ``make test``. The bound
+for the burst is 3,745 cycles. Before the hold the burst kept the response for
+380 cycles, and the steady stream kept it for as long as the stream lasted.
+The longest hold seen in the unit tests was 70 cycles (``pdelay_req_bound``,
+seed 1). In ``pdelay_resp_starve`` the hold kept offers in 202 cycles in which
+the testbench would have withdrawn them, and 7 response offers were still
+withdrawn before their job started.
 
 Lookups
 -------
@@ -440,38 +483,42 @@ its messages from ``wc_rx_dispatch``. It starts from reset, and its ALU and
        so requests repeat the sequenceIds of requests already answered. Each
        gets exactly one Pdelay_Resp and one follow-up
    * - ``pdelay_withdraw``
-     - offers withdrawn after four or more cycles without ready and offered
-       again up to 64 cycles later, with other ports' messages passing them,
-       while every port answers requests and measures its link. Each request
-       gets one Pdelay_Resp and one follow-up, and no response counts twice
+     - offers withdrawn after four or more cycles without ready, held or not,
+       and offered again up to 64 cycles later, with other ports' messages
+       passing them, while every port answers requests and measures its link.
+       Each request gets one Pdelay_Resp and one follow-up, and no response
+       counts twice
    * - ``pdelay_req_bound``
      - ten Pdelay_Reqs in the same cycle at random points of the ports' own
        exchanges, sixteen times, in the environment of Answer delay. The
        longest take and answer must stay within its bound
    * - ``pdelay_resp_starve``
-     - the same, with every offer of a response also withdrawn in its fifth
-       cycle. No Pdelay_Resp is taken, and the requests behind them wait past
-       the bound (known issue)
+     - the same, with every offer that is not held also withdrawn in its fifth
+       cycle, responses included. Every request must be answered within the
+       bound, the hold must keep offers, and no job whose offer was withdrawn
+       may have written a word
    * - ``pdelay_dispatch_burst``
      - ``wc_rx_dispatch`` and this unit together. A Pdelay_Resp and then a
        Pdelay_Req on port 0 among twelve Syncs on each other port at the line
-       rate. The request must be answered within 3,745 cycles of its frame
+       rate. The request must be answered within 3,745 cycles of its frame, and
+       the response's offer must be held past its fifth cycle
    * - ``pdelay_dispatch_wire``
-     - the same with a steady stream of Syncs at the line rate. The
-       Pdelay_Resp is not taken while it lasts (known issue)
+     - the same with a steady stream of Syncs at the line rate. Both messages
+       must be taken and the request answered while the stream lasts, and the
+       response's offer must be held past its fifth cycle
 
 In every test of ``tb_pdelay`` the testbench also tags each RAM write with the
 job that made it. A read that uses the responder portNumber of W_STAT,
 W_RSP_CLK or t4 must not find a word last written by a job whose offer was
-withdrawn before its take. In ``pdelay_withdraw`` about 170 such jobs wrote
-words and some 750 reads were checked on each seed. The check looks inside the
+withdrawn before its take. In ``pdelay_withdraw``, whose testbench also
+withdraws held offers, 193 and 119 such jobs wrote words on its two seeds and
+some 750 reads were checked on each. The check looks inside the
 unit. On a copy of the unit with a planted fault of two lines (the response's
 job moves the exchange on to the follow-up before its take, and its second run
 keeps that state) it failed on both seeds of ``pdelay_withdraw``. A withdrawn
 message is offered again before any later message of its port, and its second
 run writes the same words, so we found no one-line fault that it catches.
 
-All tests but ``pdelay_resp_starve`` and ``pdelay_dispatch_wire`` pass on
-their seeds (one to four each). Those two fail and are listed in
-``dv/known_issues.list``. In ``make synth``, which keeps every module's ports,
-the unit has 739 flip-flops of its allocation of 800.
+All tests pass on their seeds (one to four each). In ``make synth``, which
+keeps every module's ports, the unit had 739 flip-flops of its allocation of
+800 before the hold, which adds one. Synthesis has not been run since.

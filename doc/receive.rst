@@ -40,6 +40,9 @@ Ports
    * - ``pdelay_valid``, ``pdelay_ready``
      - out, in
      - Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up to ``wc_pdelay``
+   * - ``pdelay_hold``
+     - in
+     - ``wc_pdelay`` has started on the offered message, so the offer is kept
    * - ``bmca_valid``, ``bmca_ready``
      - out, in
      - Announce and Signaling to ``wc_bmca``
@@ -354,18 +357,32 @@ offered. The slot is freed in the cycle the consumer's ready is seen high.
 
 Unlike the rule in Unit interfaces, Handshakes, an offer can be withdrawn. After
 at least four cycles without ready, the parser withdraws the offer when a frame
-for another consumer is waiting (or a frame of a port that is down). The frame
-stays in its slot, and that consumer is marked as refusing. Its frames are
-passed over while other work waits, until its ready is seen high or 64 cycles
-have passed, and then they are offered again from the start. An offer is also
-withdrawn, at once, when ``port_up`` of its port goes low. A consumer must
-therefore accept only in a cycle where its valid is high, and must not count on
-a valid staying up. Note that while other work waits an offer may last only
-five cycles. ``wc_pdelay`` takes a matching Pdelay_Resp in the seventh cycle at
-the earliest, so a steady stream of frames for the other consumers keeps it,
-and the Pdelay messages of its port behind it, from being taken (peer delay
-specification, Answer delay). Each frame is read and validated again whenever
-it is offered again, so a register change in between applies to it.
+for another consumer is waiting (or a frame of a port that is down), unless the
+consumer holds the offer. The frame stays in its slot, and that consumer is
+marked as refusing. Its frames are passed over while other work waits, until
+its ready is seen high or 64 cycles have passed, and then they are offered
+again from the start. An offer is also withdrawn, at once, when ``port_up`` of
+its port goes low, held or not. A consumer must therefore accept only in a
+cycle where its valid is high, and must not count on a valid staying up unless
+it holds the offer. Each frame is read and validated again whenever it is
+offered again, so a register change in between applies to it.
+
+Only ``wc_pdelay`` holds offers, with ``pdelay_hold``. It raises the hold in the
+cycle after it starts a job on an offered Pdelay_Resp or Pdelay_Resp_Follow_Up
+and lowers it in the cycle after the job ends, so the hold comes from a flop.
+These jobs take their message only after RAM and ALU steps (a Pdelay_Resp in
+the seventh offer cycle at the earliest), and would otherwise lose the offer in
+the fifth whenever frames for the other consumers keep coming (peer delay
+specification, Answer delay, which also gives the bound of a hold). While an
+offer is held nothing else is offered, so frames for ``wc_sync`` and
+``wc_bmca`` wait that much longer.
+
+``wc_sync`` and ``wc_bmca`` hold nothing. The work that delays their take past
+the fifth cycle (an ingress conversion, a context load, a busy BMCA sequencer)
+goes on without the offer, and the frame is taken when it is offered again, in
+the second offer cycle by ``wc_sync`` when the context port grants at once and
+by the fourth by an idle ``wc_bmca``. The context port grant is the one wait of
+``wc_sync`` that needs the offer (Known issues and open items).
 
 The newer frame of a port is not taken while the older frame of the same port
 waits for, or is offered to, the same consumer. Messages of one port to one
@@ -449,10 +466,15 @@ address ranges.
      - held frames discarded at link down, frames dropped while down, link lost in mid-frame
    * - ``dispatch_reset``
      - core reset in mid-traffic, a frame in the first cycle after reset, random initial state
+   * - ``dispatch_hold``
+     - Syncs of ports 1 to 9 at the line rate with Pdelay frames of port 0. A
+       Pdelay consumer that never takes sees its offer withdrawn, and one that
+       holds every offer for 5 to 60 cycles sees none withdrawn and gets all 31
 
-All eleven tests pass on the seeds in ``tests.list``, and the random, reset, stall,
-link-down, path-trace and discard tests also passed on 40 further seeds each.
-The testbench also builds and passes under Verilator. Line and branch coverage
+All twelve tests pass on the seeds in ``tests.list``. The random, reset, stall,
+link-down, path-trace and discard tests also passed on 40 further seeds each,
+and the testbench built and passed under Verilator, on the design before the
+offer hold. Line and branch coverage
 of the unit is measured by ``make coverage`` and given on the coverage page. In
 ``make synth``, which keeps every module's ports, the unit has 975 flip-flops
 against its allocation of 1,000, with the RAM banks as macros.

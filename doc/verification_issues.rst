@@ -9,27 +9,20 @@ failures. The README keeps one line for each.
 Tests that fail
 ---------------
 
-``pdelay_resp_starve`` and ``pdelay_dispatch_wire`` fail. A matching
-Pdelay_Resp is taken in the seventh cycle of its offer at the earliest (about
-the twentieth with busy RAM and ALU), but the receive dispatch may withdraw an
-offer in its fifth cycle whenever a frame for another consumer waits. Under
-steady traffic for ``wc_sync`` or ``wc_bmca`` the response is not taken while
-the traffic lasts, and neither are the Pdelay messages behind it on its port.
-Nine ports each sending a Sync every 100 cycles did this, and every 150 cycles
-did not (``tb_pdelay_dispatch`` with ``+traffic=period``, seed 1, run outside
-the list). The message rates of 802.1AS are far lower, and a burst of twelve
-messages per port at the line rate held a response for 380 cycles
-(``pdelay_dispatch_burst``). A flood of gPTP frames would hold it as long as
-the flood lasts. By reading of the unit, a message held past 2^20 cycles would
-then have its timestamp converted wrongly, which has not been simulated.
-
-The smallest fix we see is for ``wc_pdelay`` to show that a job has started on
-the offered message, and for the dispatch not to withdraw that offer until the
-job ends. That fix has not been tried. A longer shortest offer alone does not
-do, because the take waits for RAM and ALU cycles. With a copy of the testbench
-whose offers last longer, run outside the list, offers of 16 cycles still
-starved the responses of ``pdelay_resp_starve``, and offers of 21 cycles let
-them through.
+No test fails. ``pdelay_resp_starve`` and ``pdelay_dispatch_wire`` failed
+until ``wc_pdelay`` held its offers. A matching Pdelay_Resp is taken in the
+seventh cycle of its offer at the earliest, and the receive dispatch could
+withdraw it in the fifth whenever a frame for another consumer waited, so a
+steady stream of such frames kept it, and the Pdelay messages behind it, from
+being taken. Now ``wc_pdelay`` raises ``rx_hold`` from the cycle after it
+starts a job on a Pdelay_Resp or Pdelay_Resp_Follow_Up to the cycle after the
+job ends, and the dispatch does not withdraw a held offer while the port is up
+(peer delay specification, Answer delay). With it, ``pdelay_resp_starve``
+answered every request within its bound of 38,210 cycles, and
+``pdelay_dispatch_wire`` took the response on its first offer, 33 cycles after
+its frame, with Syncs at the line rate on the other nine ports. The whole peer
+delay list (30 runs) took 26 CPU seconds, and the receive dispatch list with
+the new ``dispatch_hold`` (21 runs) took 12.
 
 Runs not made
 -------------
@@ -95,8 +88,7 @@ Open items that are not test failures
   Announce is away, and the path refresh then falls to "unchanged" for one
   Announce interval.
 - A Pdelay_Req whose offer keeps being withdrawn waits for its take only
-  while the peer delay unit is busy with a bounded amount of work, unless a
-  Pdelay_Resp of its port waits ahead of it (Tests that fail). In the
+  while the peer delay unit is busy with a bounded amount of work. In the
   environment of ``pdelay_req_bound`` the bound is 38,058 cycles, and the
   longest wait measured was 2,708 cycles on its seeds and 3,199 on six more
   (peer delay specification, Answer delay). The bound takes 64 cycles for
@@ -107,6 +99,17 @@ Open items that are not test failures
   such a job. That check looks inside the unit. It caught a planted fault of
   two lines on a copy of the unit, and we found no one-line fault that it
   catches (peer delay specification, Verification).
+- The offer hold leaves three weaker points. A Pdelay_Resp job that starts
+  after the fourth cycle of its offer, because the sequencer is busy with
+  computations or reports, can still lose the offer, so the response is not
+  guaranteed to be taken under a steady stream, only very likely. A held offer
+  stops the dispatch for up to 512 cycles (an assertion in ``wc_pdelay``,
+  which takes an ALU grant within 64 cycles), and the Sync relay latency at
+  the top level has not been measured with it. ``wc_sync`` takes a Follow_Up
+  when its context write is granted, and ``wc_msg`` may give the context port
+  to the frame builder first. If that grant came after the fourth offer cycle
+  on every offer while frames for the other consumers kept coming, the
+  Follow_Up would not be taken. We have not seen it and have not bounded it.
 - A lookup of the peer delay unit can return the new neighborRateRatio with
   the meanLinkDelay of the exchange before (peer delay specification,
   Lookups), so a relay can carry a delay one exchange old. In
