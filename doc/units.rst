@@ -118,6 +118,7 @@ arithmetic section of the specification.
    msg (wc_rx_msg_t)
    sync_valid, sync_ready          Sync, Follow_Up
    pdelay_valid, pdelay_ready      Pdelay_Req, Pdelay_Resp, Pdelay_Resp_Follow_Up
+   pdelay_hold                     offer kept while wc_pdelay works on it
    bmca_valid, bmca_ready          Announce, Signaling
    pt_valid, pt (wc_pt_entry_t)    path-trace stream, no back-pressure
    cnt_valid, cnt, cnt_ready
@@ -126,7 +127,7 @@ arithmetic section of the specification.
 ``wc_pdelay #(CFG)``::
 
    clk, rst_n, regs, port_up [NP]
-   rx_valid, rx (wc_rx_msg_t), rx_ready
+   rx_valid, rx (wc_rx_msg_t), rx_ready, rx_hold
    tmr_valid, tmr
    tx_valid, tx (wc_tx_req_t), tx_ready
    rpt_valid, rpt (wc_tx_rpt_t), rpt_ready
