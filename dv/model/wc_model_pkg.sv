@@ -123,6 +123,7 @@ package wc_model_pkg;
     int relayed[NUM_PORTS];
     int follow_ups[NUM_PORTS];
     int one_step_relays[NUM_PORTS];
+    bit discarded = 0;
   endclass
 
   class relay_record;
@@ -201,6 +202,10 @@ package wc_model_pkg;
     bit check_relay_all = 1;
     int cmlds_sdo = 2;
 
+    // syncReceiptTimeout of each instance and the log sync interval of each domain's slave port
+    int sync_receipt_timeout[MAX_INST];
+    int log_sync_interval[MAX_INST][4];
+
     // State
     ts_window window[MAX_INST][NUM_PORTS][2];
     request_record requests[MAX_INST][NUM_PORTS][$];
@@ -210,6 +215,9 @@ package wc_model_pkg;
     relay_record relays[MAX_INST][NUM_PORTS][$];
     bit restart[MAX_INST][NUM_PORTS];
     real relay_check_from = 0.0;
+
+    // Last Sync each domain took from its slave port
+    sync_record held[MAX_INST][4];
 
     // Results
     int errors = 0;
@@ -240,6 +248,13 @@ package wc_model_pkg;
     int dump_count = 0;
     int error_prints = 0;
     string first_error = "";
+
+    // Discards of the one-step receive rules: Sync discards by receiving port, and the last one
+    // with every reason code it may carry (a bit per wc_cnt_reason_e code)
+    int sync_discards[MAX_INST][NUM_PORTS];
+    int last_discard_port[MAX_INST];
+    int last_discard_type[MAX_INST];
+    bit [31:0] last_discard_reasons[MAX_INST];
 
     // Syncs at the transmit pins per port: one-step, and two-step on a one-step port
     int one_step_sent[MAX_INST][NUM_PORTS];
@@ -274,6 +289,11 @@ package wc_model_pkg;
         worst_hop_text[i] = "";
         port_enabled[i] = 0;
         worst_time_error[i] = 0.0;
+        sync_receipt_timeout[i] = 3;
+        last_discard_port[i] = -1;
+        last_discard_type[i] = -1;
+        last_discard_reasons[i] = '0;
+        for (int d = 0; d < 4; d++) log_sync_interval[i][d] = -12;
         for (int p = 0; p < NUM_PORTS; p++) begin
           peer_inst[i][p] = -1;
           excluded_from[i][p] = 1.0e30;
@@ -289,6 +309,7 @@ package wc_model_pkg;
           line_end[i][p][DIR_TX] = -1.0e30;
           two_step_sent[i][p] = 0;
           last_sync_seq[i][p] = -1;
+          sync_discards[i][p] = 0;
           sample_hold_from[i][p] = 1.0e30;
           sample_hold_until[i][p] = -1.0;
           for (int d = 0; d < 2; d++) window[i][p][d] = new();
@@ -472,6 +493,7 @@ package wc_model_pkg;
         relays[inst][p].delete();
       end
       upstream[inst].delete();
+      for (int d = 0; d < 4; d++) held[inst][d] = null;
     endfunction
 
     function real gm_time(real t);
@@ -680,6 +702,7 @@ package wc_model_pkg;
         s.rate_offset = m.rate_offset;
         if (!m.tlv_ok) fail($sformatf("inst %0d port %0d received one-step Sync seq %0d without the Follow_Up information TLV", inst, port, m.seq));
       end
+      if (m.domain < 4 && slave_mask[inst][m.domain][port]) hold_sync(inst, port, s);
       upstream[inst].push_back(s);
       if (upstream[inst].size() > 16) begin
         sync_record old = upstream[inst].pop_front();
@@ -687,9 +710,55 @@ package wc_model_pkg;
       end
     endfunction
 
+    // Receipt timeout settings of an instance as written: syncReceiptTimeout, and the log sync
+    // interval of the slave port of one domain
+    function void receipt_settings(int inst, int timeout, int domain, int log_interval);
+      sync_receipt_timeout[inst] = timeout;
+      log_sync_interval[inst][domain] = log_interval;
+    endfunction
+
+    // The receipt timeout of a held Sync fires between one 2^-12 s tick before its nominal time
+    // and one tick and one timer sweep (1.6 us) after it
+    function real receipt_timeout_ns(int inst, int domain);
+      return sync_receipt_timeout[inst] * 1.0e9 * 2.0 ** log_sync_interval[inst][domain];
+    endfunction
+
+    function real receipt_cleared_by(int inst, sync_record h);
+      return h.t_pin + receipt_timeout_ns(inst, h.domain) + 1.0e9 / 4096.0 + 2000.0;
+    endfunction
+
+    // One-step receive: a one-step Sync from the slave port with the sequenceId of the domain's
+    // held one-step Sync is a second look at it and is discarded, with RSN_FUP_DUPLICATE while
+    // that Sync is paired and with RSN_FUP_LATE once its relay was cleared. It restarts no timer
+    // and replaces nothing. Any other Sync from the slave port becomes the held one. A one-step
+    // Sync pairs at its own second look, so a held one-step Sync is paired until its receipt
+    // timeout or a change of the slave port clears it.
+    function void hold_sync(int inst, int port, sync_record s);
+      sync_record h = held[inst][s.domain];
+      bit [31:0] reasons = '0;
+      if (!s.one_step || h == null || !h.one_step || h.seq != s.seq) begin
+        held[inst][s.domain] = s;
+        return;
+      end
+      if (h.port != port || s.t_pin > receipt_cleared_by(inst, h))
+        reasons[wc_pkg::RSN_FUP_LATE] = 1;
+      else if (s.t_pin < h.t_pin + receipt_timeout_ns(inst, s.domain) - 1.0e9 / 4096.0)
+        reasons[wc_pkg::RSN_FUP_DUPLICATE] = 1;
+      else begin
+        reasons[wc_pkg::RSN_FUP_LATE] = 1;
+        reasons[wc_pkg::RSN_FUP_DUPLICATE] = 1;
+      end
+      s.discarded = 1;
+      sync_discards[inst][port]++;
+      last_discard_port[inst] = port;
+      last_discard_type[inst] = T_SYNC;
+      last_discard_reasons[inst] = reasons;
+    endfunction
+
     function void upstream_follow_up(int inst, int port, ptp_msg m, wire_frame f);
       for (int i = upstream[inst].size() - 1; i >= 0; i--) begin
         sync_record s = upstream[inst][i];
+        if (s.discarded) continue;
         if (s.port == port && s.domain == m.domain && s.seq == m.seq) begin
           if (s.have_fup) return;
           s.have_fup = 1;
@@ -708,6 +777,7 @@ package wc_model_pkg;
                                  real gap_bytes);
       relay_record r = new();
       sync_record s = null;
+      sync_record repeat_seen = null;
       string extra = "";
       int d = m.domain;
       if (!master_mask[inst][d][port]) begin
@@ -717,6 +787,10 @@ package wc_model_pkg;
       for (int i = upstream[inst].size() - 1; i >= 0; i--)
         if (upstream[inst][i].t_pin < f.t_pin && upstream[inst][i].domain == d
             && slave_mask[inst][d][upstream[inst][i].port]) begin
+          if (upstream[inst][i].discarded) begin
+            if (repeat_seen == null) repeat_seen = upstream[inst][i];
+            continue;
+          end
           s = upstream[inst][i];
           break;
         end
@@ -725,7 +799,10 @@ package wc_model_pkg;
         return "";
       end
       s.relayed[port]++;
-      if (s.relayed[port] > 1)
+      if (s.relayed[port] > 1 && repeat_seen != null)
+        fail($sformatf("inst %0d port %0d relayed upstream Sync seq %0d of domain %0d again at %0.1f ns, after the one-step Sync that repeated its sequenceId at %0.1f ns, which is discarded",
+                       inst, port, s.seq, d, f.t_pin, repeat_seen.t_pin));
+      else if (s.relayed[port] > 1)
         fail($sformatf("inst %0d port %0d relayed upstream Sync seq %0d of domain %0d twice (again at %0.1f ns)", inst, port,
                        s.seq, d, f.t_pin));
       r.seq = m.seq;
@@ -982,7 +1059,7 @@ package wc_model_pkg;
 
     // Every master port relays every upstream Sync that had time to go out
     function void final_relay_check(int inst, sync_record s);
-      if (!check_relay_all || !slave_mask[inst][s.domain][s.port] || s.t_pin < relay_check_from) return;
+      if (s.discarded || !check_relay_all || !slave_mask[inst][s.domain][s.port] || s.t_pin < relay_check_from) return;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!master_mask[inst][s.domain][p] || excluded(inst, p, s.t_pin)) continue;
         if (s.relayed[p] == 0)

@@ -344,6 +344,18 @@ module tb_wc_chain;
                     msg_type, port_number));
   endtask
 
+  // LAST_DISCARD against the last discard the model predicted for the instance
+  task automatic expect_model_discard(int which);
+    logic [31:0] value;
+    if (which == 0) a.read_reg(16'h0098, value);
+    else b.read_reg(16'h0098, value);
+    check(sb.last_discard_reasons[which][value[4:0]] && value[11:8] == sb.last_discard_type[which]
+          && value[15:12] == sb.last_discard_port[which],
+          $sformatf("LAST_DISCARD of instance %0d is %04h, the model has reasons %08h type %0d port %0d", which,
+                    value[15:0], sb.last_discard_reasons[which], sb.last_discard_type[which],
+                    sb.last_discard_port[which]));
+  endtask
+
   function automatic real partner_next_edge(int p);
     case (p)
       1: return net[0].port[1].partner.node.clock.edge_time(net[0].port[1].partner.node.clock.edge_before($realtime) + 1);
@@ -1427,36 +1439,31 @@ module tb_wc_chain;
   // last Sync from A was a one-step Sync 0, and by the one-step receive rules B discards the next
   // Sync 0 as late once its relay is cleared, so we wait out B's receipt timeout and check that.
   task automatic expect_late_restart();
-    sync_record held = null;
-    logic [31:0] timeouts, log_interval, discards_before, discards_after;
-    real receipt_timeout, sent;
-    for (int k = 0; k < sb.upstream[1].size(); k++)
-      if (sb.upstream[1][k].port == CHAIN_PORT && sb.upstream[1][k].domain == 0) held = sb.upstream[1][k];
-    if (held == null || held.two_step || held.seq != 0) return;
-
-    // Receipt timeout of B's slave port, with margin for B's oscillator and the timer sweep
-    b.read_reg(16'h0058, timeouts);
-    b.read_reg(16'h0404 + 16'(16 * 4 * CHAIN_PORT), log_interval);
-    receipt_timeout = timeouts[7:0] * 1.0e9 * 2.0 ** $signed(log_interval[7:0]);
-    if ($realtime < held.t_pin + receipt_timeout + 20000.0) #(held.t_pin + receipt_timeout + 20000.0 - $realtime);
+    sync_record held = sb.held[1][0];
+    logic [31:0] discards_before, discards_after;
+    int predicted;
+    real sent;
+    if (held == null || held.port != CHAIN_PORT || !held.one_step || held.seq != 0) return;
+    wait_until(sb.receipt_cleared_by(1, held));
 
     // Sync discards of B's port 8
     b.read_reg(16'h1000 + 16'(4 * (24 * CHAIN_PORT + 16)), discards_before);
+    predicted = sb.sync_discards[1][CHAIN_PORT];
     sent = $realtime;
-    for (int p = 0; p < NP; p++) if (p != CHAIN_PORT) sb.exclude(1, p, sent, 1.0e30);
     `GM.send_sync();
     #10us;
-    expect_discard(1, int'(wc_pkg::RSN_FUP_LATE), T_SYNC, CHAIN_PORT);
+    check(sb.sync_discards[1][CHAIN_PORT] == predicted + 1
+          && sb.last_discard_reasons[1] == 32'(1) << wc_pkg::RSN_FUP_LATE,
+          "the model does not take A's first Sync after the reset as a late second look");
+    expect_model_discard(1);
     b.read_reg(16'h1000 + 16'(4 * (24 * CHAIN_PORT + 16)), discards_after);
-    check(discards_after - discards_before == 1,
-          $sformatf("B counted %0d Sync discards on port %0d for A's first Sync after the reset",
-                    discards_after - discards_before, CHAIN_PORT));
+    check(discards_after - discards_before == sb.sync_discards[1][CHAIN_PORT] - predicted,
+          $sformatf("B counted %0d Sync discards on port %0d for A's first Sync after the reset, the model %0d",
+                    discards_after - discards_before, CHAIN_PORT, sb.sync_discards[1][CHAIN_PORT] - predicted));
     #20us;
     for (int p = 0; p < NP; p++)
-      if (p != CHAIN_PORT) begin
+      if (p != CHAIN_PORT)
         check(b.tx_sync_flags(p, sent) < 0, $sformatf("B relayed A's first Sync after the reset on port %0d", p));
-        sb.exclude(1, p, sent, $realtime);
-      end
   endtask
 
   // Domain grandmasters on A's ports 1 to 3 send one-step or two-step Syncs
@@ -1527,6 +1534,9 @@ module tb_wc_chain;
     a.write_reg(a.r_log_sync(1, 1), 32'h00);
     a.write_reg(a.r_log_sync(2, 2), 32'h00);
     a.write_reg(16'h0058, 32'h00FD_0301);
+    sb.receipt_settings(0, 1, 0, -12);
+    sb.receipt_settings(0, 1, 1, 0);
+    sb.receipt_settings(0, 1, 2, 0);
     foreach (stalled[k]) a.read_reg(16'h1000 + 16'(4 * (24 * stalled[k] + 16)), discards_before[k]);
 
     // Both frame-buffer slots of the stalled ports taken by two-step Syncs
@@ -1584,6 +1594,7 @@ module tb_wc_chain;
     a.write_reg(16'h0058, 32'h00FD_0303);
     a.write_reg(a.r_log_sync(1, 1), 32'hF4);
     a.write_reg(a.r_log_sync(2, 2), 32'hF4);
+    for (int d = 0; d < 3; d++) sb.receipt_settings(0, 3, d, -12);
     set_partner_one_step(1);
     #10us;
     foreach (stalled[k]) sb.exclude(0, stalled[k], start, $realtime);
