@@ -1466,6 +1466,49 @@ module tb_wc_chain;
         check(b.tx_sync_flags(p, sent) < 0, $sformatf("B relayed A's first Sync after the reset on port %0d", p));
   endtask
 
+  // The grandmaster sends a one-step Sync again with the sequenceId A holds, inside the receipt
+  // timeout. A takes it as a second look at a paired Sync, discards it as a duplicate and
+  // relays it nowhere, and the next Sync is relayed one-step everywhere with its correction.
+  task automatic onestep_duplicate();
+    int rounds = scaled(1, 3);
+    for (int k = 0; k < rounds; k++) begin
+      logic [31:0] discards_before, discards_after;
+      int predicted;
+      real sent, resume;
+      `GM.send_sync();
+      #25us;
+
+      // Same sequenceId again
+      a.read_reg(16'h1000 + 16'(4 * (24 * GM_PORT + 16)), discards_before);
+      predicted = sb.sync_discards[0][GM_PORT];
+      sent = $realtime;
+      `GM.sync_seq--;
+      `GM.send_sync();
+      #10us;
+      check(sb.sync_discards[0][GM_PORT] == predicted + 1
+            && sb.last_discard_reasons[0] == 32'(1) << wc_pkg::RSN_FUP_DUPLICATE,
+            "the model does not take the repeated Sync as a duplicate second look");
+      expect_model_discard(0);
+      a.read_reg(16'h1000 + 16'(4 * (24 * GM_PORT + 16)), discards_after);
+      check(discards_after - discards_before == sb.sync_discards[0][GM_PORT] - predicted,
+            $sformatf("A counted %0d Sync discards on port %0d for the repeated Sync, the model %0d",
+                      discards_after - discards_before, GM_PORT, sb.sync_discards[0][GM_PORT] - predicted));
+      #10us;
+      for (int p = 0; p < NP; p++) begin
+        check(domain_syncs_after(p, 0, sent, 0) == 0, $sformatf("A's port %0d sent a Sync for the repeated one", p));
+        check(domain_syncs_after(p, 0, sent, 1) == 0, $sformatf("B's port %0d sent a Sync for the repeated one", p));
+      end
+
+      // A new sequenceId relays as usual
+      resume = $realtime;
+      `GM.send_sync();
+      #25us;
+      expect_one_step(0, 10'h3FE, resume, "Sync after the duplicate");
+      expect_one_step(1, 10'h2FF, resume, "Sync after the duplicate");
+    end
+    case_end(rounds * 2 * 18);
+  endtask
+
   // Domain grandmasters on A's ports 1 to 3 send one-step or two-step Syncs
   task automatic set_partner_one_step(bit on);
     net[0].port[1].partner.node.one_step = on;
@@ -1499,10 +1542,11 @@ module tb_wc_chain;
     if (!ready) give_up("the ports of A and B did not take their roles in domains 1 to 3 within 1.5 ms");
   endtask
 
-  function automatic int domain_syncs_after(int p, int domain, real after);
+  function automatic int domain_syncs_after(int p, int domain, real after, int inst = 0);
     wire_frame seen[$];
     int count = 0;
-    a.tx_seen(p, seen);
+    if (inst == 0) a.tx_seen(p, seen);
+    else b.tx_seen(p, seen);
     foreach (seen[i]) begin
       ptp_msg m;
       if (seen[i].t_pin <= after) continue;
@@ -1823,6 +1867,7 @@ module tb_wc_chain;
       "onestep_receipt_timeout": onestep_receipt_timeout();
       "onestep_fallback_load": onestep_fallback_load();
       "onestep_enable_writes": onestep_enable_writes();
+      "onestep_duplicate": onestep_duplicate();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask
@@ -1836,9 +1881,9 @@ module tb_wc_chain;
                         "onestep_gm_change", "onestep_latency_writes", "onestep_receipt_timeout",
                         "onestep_fallback_load", "onestep_bad_fcs", "onestep_link_down",
                         "onestep_reset_tx", "onestep_reset_rx", "onestep_recovery",
-                        "onestep_enable_writes", "onestep_core_reset"};
+                        "onestep_duplicate", "onestep_enable_writes", "onestep_core_reset"};
     int budgets[$] = '{1500, 800, 600, 400, 600, 600, 800, 800, 800, 1200, 1200, 500, 500, 500, 600, 2500,
-                       1200, 3000};
+                       500, 1200, 3000};
     // Second boundaries of A and then B soon after calibration, for the rollover case
     if (only == "" || only == "onestep_rollover") begin
       lead_a = 650_000;
