@@ -289,6 +289,7 @@ package wc_model_pkg;
         worst_hop_text[i] = "";
         port_enabled[i] = 0;
         worst_time_error[i] = 0.0;
+        // TIMEOUTS at its reset value, and the log sync interval every test configures
         sync_receipt_timeout[i] = 3;
         last_discard_port[i] = -1;
         last_discard_type[i] = -1;
