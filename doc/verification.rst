@@ -83,6 +83,19 @@ port, nothing of domain 0 on a slave or disabled port, one Pdelay_Resp and one
 Pdelay_Resp_Follow_Up for every Pdelay_Req received, and no Follow_Up without a
 two-step Sync of the same sequenceId sent before it on that port.
 
+The model follows the one-step receive rule of the sync relay specification
+(One-step receive). A one-step Sync from the slave port whose sequenceId equals
+that of the domain's held one-step Sync is a second look at that Sync, so it
+must be relayed nowhere, and the model predicts one Sync discard on the
+receiving port. The reason is ``RSN_FUP_DUPLICATE`` while the held Sync is
+paired, and ``RSN_FUP_LATE`` once its relay has been cleared by the Sync
+receipt timeout or by a new slave port. Any other Sync from the slave port
+becomes the held one. The receipt timeout fires between one 2^-12 s tick before
+its nominal time and one tick plus a timer sweep after it, so for a repeat
+inside that span the model accepts either reason. ``onestep_duplicate`` and
+``onestep_core_reset`` compare ``LAST_DISCARD`` and the port's Sync discard
+counter with the model's prediction.
+
 One-step relay uses the same statement. A one-step Sync received carries the
 origin, correction and cumulativeScaledRateOffset that a Follow_Up would, so
 for a one-step Sync leaving master port m, ``F`` is the correctionField of the
@@ -242,7 +255,7 @@ Pdelay_Req soon after they are enabled rather than up to an interval later.
 
 The tests whose names begin with ``onestep`` run with every master port of A
 and B set in ``ONE_STEP_ENABLE`` and a one-step grandmaster. In
-``onestep_suite`` they are cases, with seven more: ``onestep_sequence_ids``
+``onestep_suite`` they are cases, with eight more: ``onestep_sequence_ids``
 (DR-10: nine one-step ports brought up at different times, every Sync
 one-step and no fallback), ``onestep_late_load`` (the second of two Syncs
 swept from 0 to 240 ns behind the first, so that its loads may come after the
@@ -250,7 +263,7 @@ reference count; every Sync leaves correct or two-step with its Follow_Up),
 ``onestep_latency_writes`` (DR-12: ``EGRESS_LATENCY`` written over and over
 during one-step relay, every write refused, and the new value taken once the
 port's one-step bit is cleared), ``onestep_recovery`` (DR-11: one-step
-resumes on every port after the link-down and reset cases) and the three
+resumes on every port after the link-down and reset cases) and the four
 cases at the end of the table below.
 
 Port 8 of A and B is capable in domains 1 to 3 only once the neighbor's
@@ -377,8 +390,10 @@ roles of port 8, and each of them can run alone.
        follow, since the core is in reset). A relays again after it is
        configured. Run without the earlier cases, B's last Sync from A is a
        one-step Sync 0, the sequenceId A starts from again, so B must discard
-       A's first Sync after the reset as late and relay it nowhere. The case
-       then waits out B's Sync receipt timeout and checks that discard first.
+       A's first Sync after the reset as late and relay it nowhere, as the
+       model predicts. The case waits until B's receipt timeout is past by the
+       model's bound and checks ``LAST_DISCARD`` and the Sync discard count of
+       B's port 8 against the model.
      - DR-7, core part
    * - ``onestep_gm_change``
      - A's slave port moves to port 1 and back while a one-step Sync waits in
@@ -428,6 +443,16 @@ roles of port 8, and each of them can run alone.
        correction. A one-step Sync is accepted on a port whose bit was set at
        some time between the Sync's arrival and its departure.
      - ``ONE_STEP_ENABLE`` changes during relay
+   * - ``onestep_duplicate``
+     - The grandmaster sends a one-step Sync again with the sequenceId that A
+       holds, 25 us after the first, well inside A's receipt timeout of three
+       244 us intervals. Neither A nor B may send a Sync of domain 0 for it.
+       ``LAST_DISCARD`` of A must show ``RSN_FUP_DUPLICATE`` for a Sync on port
+       0 and A's port 0 Sync discard counter must rise by one, both as the
+       model predicts. The next grandmaster Sync must leave every master port
+       of A and B one-step with the model's correction. The short form sends
+       one repeat and the long form three.
+     - one-step receive, duplicate arm
 
 Planned tests for parts not built yet
 -------------------------------------
@@ -515,10 +540,16 @@ from the port path latencies:
      - 74 writes in six rounds (157 in twelve in the long form), every
        Follow_Up with its two-step Sync, every two-step Sync with its
        Follow_Up, every one-step correction within the model
+   * - repeated one-step Sync (``onestep_duplicate``)
+     - discarded by A and counted once on port 0 with ``RSN_FUP_DUPLICATE``,
+       as the model predicted, no Sync of domain 0 sent for it by A or B, and
+       the next Sync one-step on all 18 master ports within the model's range
    * - CPU time of ``onestep_suite`` (``make test``)
      - 1,564 s with ``onestep_receipt_timeout``, ``onestep_fallback_load``
        and ``onestep_enable_writes`` (1,220 s without them), seed 1, on a
-       loaded machine
+       loaded machine. With ``onestep_duplicate`` added, the same run took
+       1,235 s and 1,119 s of wall time at a load average of about 30, and
+       the new case about 5 s of it
 
 The tests that fail are listed in ``dv/known_issues.list`` with their reason.
 
@@ -623,6 +654,11 @@ after the restart (sync relay specification, One-step receive). The case now
 checks that discard and its count. After those changes the three passed run
 alone (302, 391 and 459 CPU seconds), and ``onestep_suite`` passed every
 case.
+
+``onestep_duplicate_long`` came later and was run alone on a machine at a
+load average of about 28. It passed with 238 checks in 264 CPU seconds and
+151 s, with three repeats discarded, 108 hop errors measured, and a worst hop
+of 2.69 ns at A and 2.51 ns for B's hop alone.
 
 The two-step long forms were then run in the same way, as CPU time allowed
 before the end of our window. Every one that ran passed.

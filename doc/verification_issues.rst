@@ -96,10 +96,26 @@ Open items that are not test failures
   held is taken as a second look at a withdrawn offer and discarded, even
   after a receipt timeout (sync relay specification, One-step receive). So
   when an upstream bridge restarts its sequenceIds at 0 right after sending
-  Sync 0, its first Sync after the restart is lost. ``onestep_core_reset``
-  checks that discard (``RSN_FUP_LATE``). The ``RSN_FUP_DUPLICATE`` arm,
-  inside the receipt timeout, is not tested at the top level, and the
-  reference model does not know the rule.
+  Sync 0, its first Sync after the restart is lost. The reference model
+  follows the rule and predicts the discard with its reason.
+  ``onestep_core_reset`` checks the ``RSN_FUP_LATE`` arm at the top level and
+  ``onestep_duplicate`` the ``RSN_FUP_DUPLICATE`` arm, both against the model.
+- The model takes the held Sync as cleared only past its receipt timeout or
+  when the testbench gives the domain a new slave port. It does not see a
+  grandmaster change, a role written without telling it (as in
+  ``onestep_gm_change``) or a Follow_Up timeout of a one-step Sync whose
+  second look never came, so after one of those it would expect
+  ``RSN_FUP_DUPLICATE`` where the design gives ``RSN_FUP_LATE``. The discard
+  itself is predicted in each of those cases. The specification does not say whether
+  a core reset leaves a one-step Sync held with the reset sequenceId. The
+  model holds nothing after a reset, and no test sends a one-step Sync with
+  that sequenceId to an instance just reset.
+- ``onestep_duplicate`` repeats a Sync whose relays have all left. A repeat
+  that arrives while the held Sync still waits in a MAC, or while its
+  Follow_Up terms are being computed, is not tested at the top level. The
+  model predicts only the discards of the one-step receive rule, so the case
+  compares the Sync discard counter with it over a 10 us span in which no
+  other Sync discard is due on that port.
 - ``rtl/common/wc_afifo.sv`` is in the product file list, but no unit of the
   design instantiates it (the ports use ``wc_afifo_fill``). Only its unit
   test runs it, and the coverage report counts it at 0% of its 17 lines. Why
