@@ -658,7 +658,10 @@ case.
 ``onestep_duplicate_long`` came later and was run alone on a machine at a
 load average of about 28. It passed with 238 checks in 264 CPU seconds and
 151 s, with three repeats discarded, 108 hop errors measured, and a worst hop
-of 2.69 ns at A and 2.51 ns for B's hop alone.
+of 2.69 ns at A and 2.51 ns for B's hop alone. ``onestep_core_reset_long``
+was then run alone again, since B's late discard is now predicted by the
+model. It passed with 104 checks in 303 CPU seconds, and B relayed four of
+the five Syncs A sent on port 8, leaving out A's first Sync after the reset.
 
 The two-step long forms were then run in the same way, as CPU time allowed
 before the end of our window. Every one that ran passed.
