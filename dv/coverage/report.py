@@ -53,18 +53,16 @@ def unit_of(path):
 
 
 def declared_bins(path):
-    # Bins as written in the cover point module, with the value each one takes, and the
-    # ignore_bins apart, since the specification never lets those values be seen
+    # Bins as written in the WC_COVER_GROUP calls of the cover point module (name, sample
+    # type, coverpoint, text, bins), with the value each one takes, and the ignore_bins
+    # apart, since the specification never lets those values be seen
     declared, ignored = {}, {}
     group = coverpoint = None
     with open(path, encoding="utf-8") as source:
         for text in source:
-            match = re.match(r"\s*covergroup\s+(\w+)", text)
+            match = re.match(r"\s*`WC_COVER_GROUP\((\w+),\s*\w+,\s*(\w+),", text)
             if match:
-                group = match.group(1)
-            match = re.match(r"\s*(\w+)\s*:\s*coverpoint\b", text)
-            if match:
-                coverpoint = match.group(1)
+                group, coverpoint = match.group(1) + "_cg", match.group(2)
             match = re.match(r"\s*(bins|ignore_bins)\s+(\w+)\s*=\s*\{\s*(\w+)\s*\}\s*;", text)
             if match and group and coverpoint:
                 kind = declared if match.group(1) == "bins" else ignored

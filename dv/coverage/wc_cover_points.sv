@@ -76,27 +76,43 @@ module wc_cover_points
     FALLBACK_IDLE_LINE
   } fallback_cause_e;
 
+  // Samples by group and value. The simulator writes no covergroup data, so every sample is
+  // also counted here and printed at the end, and the coverage report maps the values to bins.
+  int unsigned hits[string];
+
+  function automatic void count(string group, string value);
+    hits[{group, " ", value}]++;
+  endfunction
+
+  // Every group has one coverpoint, an instance, and a function that samples it and counts
+  // the value as TEXT gives it. The coverage report reads the bins from these calls as text,
+  // so each bin stands on a line of its own.
+  `define WC_COVER_GROUP(NAME, TYPE, POINT, TEXT, BINS) \
+    covergroup NAME``_cg with function sample (TYPE POINT); \
+      POINT: coverpoint POINT {BINS} \
+    endgroup \
+    NAME``_cg NAME``_cov = new(); \
+    function automatic void sample_``NAME(TYPE POINT); \
+      NAME``_cov.sample(POINT); \
+      count(`"NAME``_cg`", TEXT); \
+    endfunction
+
   // One-step Sync leaving an XGMII port, by start lane
-  covergroup onestep_lane_cg with function sample (int lane);
-    lane: coverpoint lane {
+  `WC_COVER_GROUP(onestep_lane, int, lane, $sformatf("%0d", lane),
       bins lane0 = {0};
       bins lane4 = {4};
-    }
-  endgroup
+  )
 
   // Sync sent two-step on a port with one-step enabled. The cause is told from what the
   // ports show between its last stream beat and its SFD at the transmit pins.
-  covergroup fallback_cg with function sample (fallback_cause_e cause);
-    cause: coverpoint cause {
+  `WC_COVER_GROUP(fallback, fallback_cause_e, cause, cause.name(),
       bins core_reset = {FALLBACK_CORE_RESET};
       bins behind_frame = {FALLBACK_BEHIND_FRAME};
       bins idle_line = {FALLBACK_IDLE_LINE};
-    }
-  endgroup
+  )
 
   // Change of an effective role between two reads of ROLE_D, as from * 4 + to
-  covergroup role_cg with function sample (int change);
-    change: coverpoint change {
+  `WC_COVER_GROUP(role, int, change, $sformatf("%0d", change),
       bins disabled_to_master = {1};
       bins disabled_to_slave = {2};
       bins disabled_to_passive = {3};
@@ -109,12 +125,12 @@ module wc_cover_points
       bins passive_to_disabled = {12};
       bins passive_to_master = {13};
       bins passive_to_slave = {14};
-    }
-  endgroup
+  )
 
-  // Reason field of LAST_DISCARD when read
-  covergroup discard_cg with function sample (wc_cnt_reason_e reason);
-    reason: coverpoint reason {
+  // Reason field of LAST_DISCARD when read. Busy, dropped and fallback are ignored because
+  // they are never written there: busy is a servo block event, frames dropped by the MAC are
+  // not counted, and fallbacks have counters of their own.
+  `WC_COVER_GROUP(discard, wc_cnt_reason_e, reason, reason.name(),
       bins fcs = {RSN_FCS};
       bins overflow = {RSN_OVERFLOW};
       bins truncated = {RSN_TRUNCATED};
@@ -141,76 +157,26 @@ module wc_cover_points
       bins announce_timeout = {RSN_ANNOUNCE_TIMEOUT};
       bins neighbor_timeout = {RSN_NEIGHBOR_TIMEOUT};
       bins onestep_mismatch = {RSN_ONESTEP_MISMATCH};
-      // Never written to LAST_DISCARD: busy is a servo block event, frames dropped by the
-      // MAC are not counted, and fallbacks have counters of their own
       ignore_bins busy = {RSN_BUSY};
       ignore_bins dropped = {RSN_DROPPED};
       ignore_bins fallback = {RSN_FALLBACK};
-    }
-  endgroup
+  )
 
   // Reset asserted while a frame is under way on the interface it resets
-  covergroup reset_cg with function sample (reset_kind_e kind);
-    kind: coverpoint kind {
+  `WC_COVER_GROUP(reset, reset_kind_e, kind, kind.name(),
       bins core = {RESET_CORE};
       bins gmii_rx = {RESET_GMII_RX};
       bins gmii_tx = {RESET_GMII_TX};
       bins xgmii_rx = {RESET_XGMII_RX};
       bins xgmii_tx = {RESET_XGMII_TX};
-    }
-  endgroup
+  )
 
   // Relayed Sync whose residence spans a second of LocalClock
-  covergroup rollover_cg with function sample (bit crossed);
-    crossed: coverpoint crossed {
+  `WC_COVER_GROUP(rollover, bit, crossed, $sformatf("%0d", crossed),
       bins rollover = {1};
-    }
-  endgroup
+  )
 
-  onestep_lane_cg onestep_lane_cov = new();
-  fallback_cg fallback_cov = new();
-  role_cg role_cov = new();
-  discard_cg discard_cov = new();
-  reset_cg reset_cov = new();
-  rollover_cg rollover_cov = new();
-
-  // Samples by group and value. The simulator writes no covergroup data, so every sample is
-  // also counted here and printed at the end, and the coverage report maps the values to bins.
-  int unsigned hits[string];
-
-  function automatic void count(string group, string value);
-    hits[{group, " ", value}]++;
-  endfunction
-
-  function automatic void sample_lane(int lane);
-    onestep_lane_cov.sample(lane);
-    count("onestep_lane_cg", $sformatf("%0d", lane));
-  endfunction
-
-  function automatic void sample_fallback(fallback_cause_e cause);
-    fallback_cov.sample(cause);
-    count("fallback_cg", cause.name());
-  endfunction
-
-  function automatic void sample_role(int change);
-    role_cov.sample(change);
-    count("role_cg", $sformatf("%0d", change));
-  endfunction
-
-  function automatic void sample_discard(wc_cnt_reason_e reason);
-    discard_cov.sample(reason);
-    count("discard_cg", reason.name());
-  endfunction
-
-  function automatic void sample_reset(reset_kind_e kind);
-    reset_cov.sample(kind);
-    count("reset_cg", kind.name());
-  endfunction
-
-  function automatic void sample_rollover();
-    rollover_cov.sample(1);
-    count("rollover_cg", "1");
-  endfunction
+  `undef WC_COVER_GROUP
 
   final begin
     $display("COVER_POINTS %m");
@@ -340,14 +306,14 @@ module wc_cover_points
                                   bit two_step, int lane, real sfd);
     int key = domain * 65536 + sequence_id;
     if (msg_type != 0) return;
-    if (xgmii && !two_step) sample_lane(lane);
+    if (xgmii && !two_step) sample_onestep_lane(lane);
     if (two_step && one_step_enable[p] && sync_pending[p])
       sample_fallback(sync_reset[p] ? FALLBACK_CORE_RESET :
                       sync_behind[p] ? FALLBACK_BEHIND_FRAME : FALLBACK_IDLE_LINE);
     sync_pending[p] = 0;
     if (loaded && core_period > 0.0 && sync_rx_time.exists(key) && sync_rx_port[key] != p
         && lclk_second(sync_rx_time[key]) != lclk_second(sfd))
-      sample_rollover();
+      sample_rollover(1);
   endfunction
 
   // Lines of every port, both directions
