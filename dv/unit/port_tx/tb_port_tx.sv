@@ -689,6 +689,19 @@ module tb_port_tx #(
     while (f.stamp_edge < 0) @(posedge tx_clk);
   endtask
 
+  // Slot load, with time for the slot to reach the transmit side
+  task automatic load_slot_ahead(input slot_model_t s);
+    load_slot(s);
+    repeat (15) @(posedge tx_clk);
+  endtask
+
+  // Frame sent and followed until it is out and the slot is free
+  task automatic send_and_drain(input tx_frame f);
+    send(f, min_gap());
+    wait_frame_done(f);
+    wait_slot_free(200);
+  endtask
+
   // What a one-step Sync meets when the slot is empty: the fallback, or the
   // mark when its length hides the FCS
   function automatic expect_e expect_without_slot(input tx_frame f);
@@ -749,8 +762,7 @@ module tb_port_tx #(
         // Slot loaded early, with its reference a little in the past
         0, 1, 2, 3: begin
           s = random_slot(domain, sequence_id, $urandom_range(0, 30));
-          load_slot(s);
-          repeat (15) @(posedge tx_clk);
+          load_slot_ahead(s);
           // Back-to-back with another frame ahead of it now and then
           if ($urandom_range(0, 2) == 0) begin
             other = make_ptp($urandom_range(0, 1) ? 0 : 2, 44, 1, domain + 1, 16'($urandom()), 1,
@@ -761,9 +773,7 @@ module tb_port_tx #(
           f = one_step_frame(domain, sequence_id, $urandom_range(0, 7) != 0);
           f.expect_kind = EXPECT_INSERT;
           f.slot = s;
-          send(f, min_gap());
-          wait_frame_done(f);
-          wait_slot_free(200);
+          send_and_drain(f);
         end
         // Empty slot
         4: begin
@@ -775,38 +785,29 @@ module tb_port_tx #(
         // Slot of another domain
         5: begin
           s = random_slot(domain + 8'($urandom_range(1, 200)), sequence_id, 4);
-          load_slot(s);
-          repeat (15) @(posedge tx_clk);
+          load_slot_ahead(s);
           f = one_step_frame(domain, sequence_id, 1);
           f.expect_kind = EXPECT_FALLBACK;
-          send(f, min_gap());
-          wait_frame_done(f);
-          wait_slot_free(200);
+          send_and_drain(f);
         end
         // sequenceId that is not the slot's: the frame ends marked bad
         6: begin
           s = random_slot(domain, sequence_id, 3);
           if ($urandom_range(0, 1)) s.sequence_id[15:8] ^= 8'($urandom_range(1, 255));
           else s.sequence_id[7:0] ^= 8'($urandom_range(1, 255));
-          load_slot(s);
-          repeat (15) @(posedge tx_clk);
+          load_slot_ahead(s);
           f = one_step_frame(domain, sequence_id, 1);
           f.expect_kind = EXPECT_INSERT;
           f.slot = s;
-          send(f, min_gap());
-          wait_frame_done(f);
-          wait_slot_free(200);
+          send_and_drain(f);
         end
         // Reference count far ahead: the slot is not valid for this SFD
         7: begin
           s = random_slot(domain, sequence_id, -5000);
-          load_slot(s);
-          repeat (15) @(posedge tx_clk);
+          load_slot_ahead(s);
           f = one_step_frame(domain, sequence_id, 1);
           f.expect_kind = EXPECT_FALLBACK;
-          send(f, min_gap());
-          wait_frame_done(f);
-          wait_slot_free(200);
+          send_and_drain(f);
         end
         // Slot loaded after the frame's SFD
         8: begin
@@ -838,8 +839,7 @@ module tb_port_tx #(
         // Clear once the frame has taken the slot: the insertion stands
         10: begin
           s = random_slot(domain, sequence_id, 3);
-          load_slot(s);
-          repeat (15) @(posedge tx_clk);
+          load_slot_ahead(s);
           f = one_step_frame(domain, sequence_id, 1);
           f.expect_kind = EXPECT_INSERT;
           f.slot = s;
@@ -853,8 +853,7 @@ module tb_port_tx #(
         // messageLength that does not fit the frame, and non-gPTP frames
         12: begin
           s = random_slot(domain, sequence_id, 3);
-          load_slot(s);
-          repeat (15) @(posedge tx_clk);
+          load_slot_ahead(s);
           f = one_step_frame(domain, sequence_id, 1);
           if ($urandom_range(0, 1)) begin
             // Frame longer or shorter than its messageLength says
@@ -877,8 +876,7 @@ module tb_port_tx #(
         // lane 4 of the word that ends it (a gap below the minimum)
         11: begin
           s = random_slot(domain, sequence_id, 3);
-          load_slot(s);
-          repeat (15) @(posedge tx_clk);
+          load_slot_ahead(s);
           other = make_frame($urandom_range(24, 40), 1, 0);
           other.bytes[14] = 8'h12;
           other.expect_kind = EXPECT_PASS;
@@ -892,11 +890,7 @@ module tb_port_tx #(
           end else begin
             send(other, min_gap());
           end
-          send(f, min_gap());
-          wait_frame_done(f);
-          wait_slot_free(200);
-          wait_frame_done(f);
-          wait_slot_free(200);
+          send_and_drain(f);
         end
       endcase
     end
@@ -918,8 +912,7 @@ module tb_port_tx #(
       wait_line_idle();
       s = random_slot(domain, sequence_id ^ 16'h0001, 3);
       next = random_slot(domain, sequence_id, 3);
-      load_slot(s);
-      repeat (15) @(posedge tx_clk);
+      load_slot_ahead(s);
       f = make_ptp(0, 76, 0, domain, sequence_id, 1, lane_pick());
       f.expect_kind = EXPECT_EITHER;
       f.slot = s;
@@ -1019,8 +1012,7 @@ module tb_port_tx #(
       sequence_id = 16'($urandom());
       wait_line_idle();
       s = random_slot(domain, sequence_id, 2);
-      load_slot(s);
-      repeat (15) @(posedge tx_clk);
+      load_slot_ahead(s);
       f = one_step_frame(domain, sequence_id, 1);
       f.slot = s;
       f.may_drop = 1;
@@ -1085,9 +1077,7 @@ module tb_port_tx #(
       f = one_step_frame(domain, sequence_id + 2, 1);
       f.expect_kind = EXPECT_INSERT;
       f.slot = s;
-      send(f, min_gap());
-      wait_frame_done(f);
-      wait_slot_free(200);
+      send_and_drain(f);
     end
     $display("one-step across resets: %0d inserted, %0d fallbacks", inserts_seen, fallbacks_seen);
   endtask
