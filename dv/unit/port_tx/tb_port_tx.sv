@@ -515,6 +515,8 @@ module tb_port_tx #(
   always @(negedge clk) stamp_ready <= $urandom_range(0, 99) < ready_percent;
   always @(posedge clk) if (rst_n && fallback_count_pulse) fallback_pulses++;
 
+  int exact_checks = 0;
+
   // Flags of a report against what the frame was found to be
   function automatic void check_flags(input tx_frame f);
     bit two_step;
@@ -546,8 +548,6 @@ module tb_port_tx #(
       exact_checks++;
     end
   endfunction
-
-  int exact_checks = 0;
 
   task automatic check_report(input wc_tx_stamp_t s);
     reports++;
