@@ -10,9 +10,14 @@ include tools/flow.mk
 
 all: lint test elab
 
+# The testbenches give no time unit of their own to the RTL, so slang takes 1 ns for it
+TESTBENCH_LISTS = dv/unit/*/tests.list dv/system/tests.list dv/top/tests.list dv/net/tests.list
+
 lint:
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP)
 	slang -q -f $(FILELIST) --top $(TOP)
+	cat $(TESTBENCH_LISTS) | awk '!/^[[:space:]]*#/ && NF >= 3 { print $$2, $$3 }' | sort -u | \
+	  while read -r list top; do slang -q --timescale 1ns/1ns -f $$list --top $$top || exit 1; done
 
 # Simulator runs that also count the test plan's cover points for make coverage
 COVER_POINT_RUNS = chain_suite onestep_suite

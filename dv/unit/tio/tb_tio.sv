@@ -877,7 +877,7 @@ module tb_tio #(
       // Every domain runs PPS and both triggers through servo updates
       "basic": begin
         for (int d = 0; d < ND; d++)
-        program_domain(d, 150_000 + 40_000 * d, random_rate(), d == ND - 1 ? 40_000_000_000 : 1000);
+        program_domain(d, 150_000 + 40_000 * d, random_rate(), d == ND - 1 ? 64'sd40_000_000_000 : 1000);
         for (int k = 0; k < 40; k++) begin
           run(3000 + $urandom % 3000);
           servo_update($urandom % ND, int'($urandom % 20_000) - 10_000);
@@ -897,8 +897,8 @@ module tb_tio #(
           unique case (k % 4)
             0: amount = 5_000 + $urandom % 10_000;
             1: amount = -(5_000 + $urandom % 10_000);
-            2: amount = 3_000_000_000 + $urandom % 100_000;
-            default: amount = -(86_400_000_000_000 + $urandom % 100_000);
+            2: amount = 64'sd3_000_000_000 + $urandom % 100_000;
+            default: amount = -(64'sd86_400_000_000_000 + $urandom % 100_000);
           endcase
           step_clock(d, amount);
           run_ns(60_000);
@@ -975,7 +975,7 @@ module tb_tio #(
         logic [31:0] status;
         bit got;
         for (int d = 0; d < ND; d++)
-        program_domain(d, 500_000, random_rate(), d == 1 ? 20_000_000_000 : 500);
+        program_domain(d, 500_000, random_rate(), d == 1 ? 64'sd20_000_000_000 : 500);
         write_reg(R_EVT_CTRL, 32'hF);
         event_mask   = 4'hF;
         capture_open = 1'b1;
