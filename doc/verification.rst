@@ -713,10 +713,77 @@ before the end of our window. Every one that ran passed.
 
 In these runs every relayed correction was within the model's range (widest
 7.819 ns), the worst hop error was 3.49 ns at A and 3.62 ns for B's hop alone,
-and tshark decoded every frame. Seeds 2 and 4 of ``e2e_long`` and the long
-forms of ``rollover``, ``link_down``, ``master_down``, ``reset_core``,
-``reset_gmii_tx``, ``reset_xgmii_tx``, ``axis_cut``, ``cpl_early`` and
-``domain0_off`` were not run on this design for lack of time. The simulator
+and tshark decoded every frame.
+
+The rest of ``make test-long`` was then run on the same design (before the
+offer hold of the peer delay unit, see the receive specification), three runs
+at a time beside the network runs, with the machine's load average between 24
+and 40. All 30 runs passed in 12,267 CPU seconds and 67 minutes of wall time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 10 46
+
+   * - Run
+     - CPU s
+     - Wall s
+     - Result
+   * - ``e2e_long`` (seeds 2 and 4)
+     - 592, 632
+     - 394, 355
+     - passed, 151 checks each
+   * - ``rollover_long``
+     - 672
+     - 1,056
+     - passed, 99 checks
+   * - ``link_down_long``
+     - 546
+     - 901
+     - passed, 100 checks
+   * - ``master_down_long``
+     - 410
+     - 496
+     - passed, 98 checks
+   * - ``reset_core_long``
+     - 489
+     - 1,046
+     - passed, 102 checks
+   * - ``reset_gmii_tx_long``
+     - 524
+     - 1,179
+     - passed, 102 checks
+   * - ``reset_xgmii_tx_long``
+     - 455
+     - 1,192
+     - passed, 102 checks
+   * - ``axis_cut_long``
+     - 800
+     - 425
+     - passed, 163 checks
+   * - ``cpl_early_long``
+     - 369
+     - 240
+     - passed, 115 checks
+   * - ``domain0_off_long``
+     - 229
+     - 125
+     - passed, 7 checks
+   * - the 14 single runs of ``chain_suite``'s cases
+     - 4,870 (sum)
+     - 3,158 (sum)
+     - every one passed, 61 to 116 checks each
+   * - ``axis_cut``, ``rollover``, ``domain0_off``, ``pdelay_interval``
+     - 630, 401, 220, 210
+     - 464, 236, 124, 126
+     - passed, 123, 63, 7 and 14 checks
+   * - ``gate_chain_rtl``
+     - 218
+     - 106
+     - passed, 200 checks
+
+Over these 30 runs every relayed correction was within the model's range
+(widest 8.898 ns), the worst hop error was 3.81 ns at A and 3.73 ns for B's
+hop alone, and tshark decoded all 17,296 frames. The simulator
 ran more than one thread at times, so a run's CPU seconds can exceed its wall
 time.
 
