@@ -564,6 +564,94 @@ that of the run.
 The simulator ran more than one thread at times, so a run's CPU seconds can
 exceed its wall time when the machine is lightly loaded.
 
+Long forms
+~~~~~~~~~~
+
+``make test-net`` was run once on the design with one-step transmit, before
+the offer hold of the peer delay unit (receive specification), three runs at a
+time beside the long chain runs and a layout, with the machine's load average
+between 10 and 40 on its eight cores. All 17 runs passed, in 14,322 CPU
+seconds. Every frame of every run was decoded by tshark with the expected
+fields. ``net_step`` ran with the set-up that writes back only the two
+limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 9 9 56
+
+   * - Run
+     - CPU s
+     - Wall s
+     - Result
+   * - ``net_dr1``
+     - 630
+     - 1,428
+     - passed, 393 checks, 288 Signaling against the model, 664 frames
+   * - ``net_dr1_randinit`` (seed 2)
+     - 477
+     - 1,267
+     - passed, 393 checks, 672 frames
+   * - ``net_two_gm``
+     - 569
+     - 1,574
+     - passed, 314 checks, 18 Announces and 70 Signaling against the model, 391 frames
+   * - ``net_gm_loss``
+     - 1,196
+     - 3,096
+     - passed, 885 checks, 42 Announces, 1,003 frames
+   * - ``net_ring``
+     - 836
+     - 485
+     - passed, 364 checks, 18 Announces, 504 frames
+   * - ``net_path_trace``
+     - 753
+     - 509
+     - passed, 371 checks, 15 Announces, 436 frames
+   * - ``net_path_capacity``
+     - 947
+     - 971
+     - passed, 491 checks, 22 Announces, 559 frames
+   * - ``net_neighbor``
+     - 387
+     - 441
+     - passed, 320 checks, 112 Signaling, 314 frames
+   * - ``net_four_domains``
+     - 832
+     - 971
+     - passed, 3,360 checks, 240 Announces and 704 Signaling, 2,148 frames
+   * - ``net_mixed``
+     - 592
+     - 568
+     - passed, 278 checks, 10 Announces, 347 frames
+   * - ``net_lock2``
+     - 698
+     - 625
+     - passed, 543 checks, servo model exact on 26 updates, 244 frames
+   * - ``net_holdover``
+     - 949
+     - 610
+     - passed, 691 checks, servo model exact on 18 updates, 322 frames
+   * - ``net_step``
+     - 1,005
+     - 697
+     - passed, 824 checks, servo model exact on 40 updates, 342 frames
+   * - ``net_rate_limit``
+     - 1,316
+     - 938
+     - passed, 492 checks, servo model exact on 52 updates, 426 frames
+   * - ``net_pulses``
+     - 1,130
+     - 706
+     - passed, 3,611 checks, servo model exact on 152 updates, 1,152 frames
+   * - ``net_origin``
+     - 1,141
+     - 693
+     - passed, 736 checks, servo model exact on 22 updates, 432 frames
+   * - ``net_origin_onestep``
+     - 864
+     - 729
+     - passed, 761 checks, servo model exact on 22 updates, 408 frames
+
 Earlier runs
 ~~~~~~~~~~~~
 
