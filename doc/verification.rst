@@ -543,7 +543,11 @@ from the port path latencies:
    * - repeated one-step Sync (``onestep_duplicate``)
      - discarded by A and counted once on port 0 with ``RSN_FUP_DUPLICATE``,
        as the model predicted, no Sync of domain 0 sent for it by A or B, and
-       the next Sync one-step on all 18 master ports within the model's range
+       the next Sync one-step on all 18 master ports within the model's range.
+       On a copy of the RTL whose sequencer takes a repeat of a paired Sync
+       as a new one (a deliberate test bug), the case failed with 66 errors,
+       first on ``LAST_DISCARD``, then on every port of A relaying the
+       repeat
    * - CPU time of ``onestep_suite`` (``make test``)
      - 1,564 s with ``onestep_receipt_timeout``, ``onestep_fallback_load``
        and ``onestep_enable_writes`` (1,220 s without them), seed 1, on a
