@@ -142,11 +142,13 @@ Open items that are not test failures
   ``wc_sync`` (``mutants.py run`` with a one-test list), the three changed
   tests kill the rows they killed before, and ``sync_onestep_hold`` now also
   kills m607.
-- ``make lint`` runs slang on the RTL only. Every unit testbench passes
-  ``slang -q --timescale 1ns/1ns`` with its file list, except ``tb_port_tx``,
-  which uses ``exact_checks`` before its declaration. The option gives the
-  RTL, which sets no time unit, the simulator's default of 1ns/1ns. Without
-  it, slang rejects every testbench that sets a time unit.
+- ``make lint`` runs slang on the product build and on every testbench of
+  the unit, system, chain and network lists, with ``--timescale 1ns/1ns``.
+  The option gives the RTL, which sets no time unit, the simulator's default
+  of 1ns/1ns. Without it, slang rejects every testbench that sets a time
+  unit. slang warns of four integer literals past 32 bits in ``tb_tio``,
+  which are now sized, and of one expression in ``tb_sync`` that reads and
+  modifies ``stop_port``, which is left as it is.
 - A one-step Sync whose sequenceId equals that of the last Sync the domain
   held is taken as a second look at a withdrawn offer and discarded, even
   after a receipt timeout (sync relay specification, One-step receive). So
@@ -175,3 +177,24 @@ Open items that are not test failures
   design instantiates it (the ports use ``wc_afifo_fill``). Only its unit
   test runs it, and the coverage report counts it at 0% of its 17 lines. Why
   that test's runs add no points to it was not looked into.
+- A write of ``CNT_CTRL.CLEAR`` under traffic holds reception and every
+  port's next frame for up to about 260 cycles (0.58 us), because no counter
+  event is taken while the 256 words are cleared (interface specification,
+  Counters). A Sync that arrives then can miss the 1.5 us relay latency. Two
+  servo steps during one clear are also counted as one event in counter 250,
+  while ``STEP_COUNT`` counts both. Found by reading, not simulated.
+- The servo's gains, limits and thresholds sit in a register file without a
+  reset, so software must write them before it enables a domain's servo
+  (domain clocks and servo specification). A servo enabled without them would run on
+  the RAM's power-up contents. No test enables a servo that way.
+- As grandmaster, every master port of a domain sends its Syncs at the
+  interval of the lowest eligible port's timer, not at each port's own
+  interval (sync relay specification, Origination as grandmaster).
+- The synthesis estimate of the final design misses the core clock by 11 ps,
+  on a path from the receive dispatch's message register through the Sync
+  sequencer's decision to ``pd_state`` of ``wc_sync_domains``, and by 5 ps on
+  a path inside ``wc_alu`` that did not change (``make pnr``, synthesis step).
+  The design before the offer hold met it with 70 ps. The routed layout meets
+  setup on every clock at both corners (core 233.1 ps at WC). The fix is to
+  register the sequencer's decision, which changes when a Sync is taken, and
+  it has not been made.
