@@ -99,16 +99,16 @@ The same test with both instances as RTL is ``gate_chain_rtl`` of
        of wall time at 64% of one core on a loaded machine. An earlier run of
        the same script call took 1,388 CPU seconds and 25 minutes at 92%, with
        the same results
-   * - run on the netlist of ``make pnr``, 179,210 cells with every
+   * - run on the netlist of ``make pnr``, 180,001 cells with every
        module's ports kept (seed 1)
-     - passed, 200 checks. 1,182 CPU seconds and 17.5 minutes of wall time
+     - passed, 200 checks. 1,012 CPU seconds and 25 minutes of wall time
        on a loaded machine. Before the job slots of ``wc_sync_job`` reset
        their control fields, B's ``m_axis`` outputs went unknown at 486.4 us
        on such a netlist, because an unreset field of a job slot that was
        never started made the slot's stale and record-busy flags unknown
    * - the same test with both instances as RTL (``gate_chain_rtl``, run
        alone from the ``make test-long`` list)
-     - passed, 282 CPU seconds
+     - passed, 218 CPU seconds (design before the offer hold)
    * - asCapable of every port of B
      - at 273.8 us, 270 us after the ports were enabled
    * - relays of B
@@ -118,7 +118,7 @@ The same test with both instances as RTL is ``gate_chain_rtl`` of
        corrections were checked (88 Follow_Ups and 56 one-step Syncs), none
        beyond the model's range
    * - time error of B's hop alone
-     - worst 3.69 ns against 10 ns
+     - worst 2.58 ns against 10 ns
    * - frames decoded by tshark
      - 436 of 436
 
@@ -196,8 +196,9 @@ inverted gate:
 Results
 ~~~~~~~
 
-From one run of ``make pnr`` on the final design, from an empty build folder,
-with three threads for synthesis, layout and proofs on a shared machine:
+From one run of ``make pnr`` on the final design (with the offer hold of the
+peer delay unit), from an empty build folder, with three threads for
+synthesis, layout and proofs on a shared machine:
 
 .. list-table::
    :header-rows: 1
@@ -206,51 +207,52 @@ with three threads for synthesis, layout and proofs on a shared machine:
      - Result
      - Wall time
    * - synthesis
-     - 179,210 cells, 22,479 flip-flops, estimated area 31,176.0, core clock
-       met by the estimate with 70 ps to spare
-     - 3.2 minutes
+     - 180,001 cells, 22,480 flip-flops, estimated area 31,199.7. The core
+       clock is missed by the estimate by 10.9 ps, on a path from the receive
+       dispatch's message register to ``pd_state`` in ``wc_sync_domains``,
+       and by 5.2 ps on a path inside ``wc_alu`` (known issues page)
+     - 2 minutes
    * - layout
-     - every net routed, no router DRC violation, no wiring fault; 246,545
-       standard cells and 12 RAM macros, cell area 26,290 um2 in a die of
-       80,136 um2
-     - 13 minutes
+     - every net routed, no router DRC violation, no wiring fault; 245,383
+       standard cells and 12 RAM macros, cell area 26,118 um2 in a die of
+       80,208 um2
+     - 10 minutes
    * - setup and hold, WC and BC
-     - no negative slack on any of the 21 clocks (table below)
+     - no negative slack on any of the 21 clocks (table below), core setup
+       233.1 ps at WC
      - with the layout
    * - routed netlist against the synthesized netlist
      - equivalent
-     - 16 s
+     - 19 s
    * - RTL against the synthesized netlist, 13 proofs
-     - every unit equivalent: ``wc_alu`` 11 s, ``wc_bmca`` 29 s, ``wc_csr``
-       13 s, ``wc_lclk`` 6 s, ``wc_msg`` 43 s, ``wc_pdelay`` 23 s,
-       ``wc_port_rx`` 48 s, ``wc_port_tx`` 31 s, ``wc_rx_dispatch`` apart
-       423 s, ``wc_servo`` 11 s, ``wc_sync`` 54 s, ``wc_tio`` 45 s,
-       ``wc_vclk`` 9 s
-     - 12.5 minutes
+     - every unit equivalent: ``wc_alu`` 11 s, ``wc_bmca`` 40 s, ``wc_csr``
+       12 s, ``wc_lclk`` 5 s, ``wc_msg`` 55 s, ``wc_pdelay`` 25 s,
+       ``wc_port_rx`` 34 s, ``wc_port_tx`` 26 s, ``wc_rx_dispatch`` apart
+       119 s, ``wc_servo`` 8 s, ``wc_sync`` 32 s, ``wc_tio`` 18 s,
+       ``wc_vclk`` 16 s
+     - 7 minutes
    * - netlist from unknown state (``tb_gate_reset``)
      - every control and data output known in each of 2,000 core cycles
        after reset
      - 14 s (15 CPU seconds)
    * - chain test with instance B as the netlist (``gate_chain``)
-     - passed: asCapable of every port of A and B at 273.8 us, 144 relayed
-       corrections checked (88 Follow_Ups and 56 one-step Syncs, two-step and
-       one-step at 1G and 10G), none beyond the model's range, 436 frames
-       decoded by tshark, no unknown bit on a checked output
-     - 17.5 minutes (1,182 CPU seconds)
+     - passed, 200 checks: asCapable of every port of A and B at 273.8 us,
+       144 relayed corrections checked (88 Follow_Ups and 56 one-step Syncs,
+       two-step and one-step at 1G and 10G), none beyond the model's range,
+       B's hop within 2.58 ns, 436 frames decoded by tshark, no unknown bit
+       on a checked output
+     - 25 minutes (1,012 CPU seconds)
    * - whole run
      - passed
-     - 47 minutes
+     - 44 minutes
 
-The design files have not changed since that run. The testbenches have: the
-port connections of ``wc_gptp`` now come from one macro and the clocks of
-``tb_gate_reset`` from a shared module. Both netlist tests were run again
-with those changes on the same netlist (``make gate-chain`` with that
-netlist) and passed, ``gate_chain`` in 636 CPU seconds on an idle machine.
-
-A run before it, on the design before the fix of the peer delay responder
-(a Pdelay_Req answered twice when its offer was withdrawn), passed every step
-as well (core setup slack 126.8 ps at WC, chain test 1,243 CPU seconds,
-45 minutes in all).
+The run before it, on the design before the offer hold, passed every step in
+47 minutes. Its synthesis met the core clock by the estimate with 70 ps, its
+layout had 246,545 standard cells and core setup slack 133.5 ps at WC, and its
+chain test took 1,182 CPU seconds. A run before that, on the design before the
+fix of the peer delay responder (a Pdelay_Req answered twice when its offer
+was withdrawn), passed every step as well (core setup slack 126.8 ps at WC,
+chain test 1,243 CPU seconds, 45 minutes in all).
 
 Worst slack in picoseconds by clock group, at the slow (WC) and fast (BC)
 corners:
@@ -264,27 +266,27 @@ corners:
      - Setup BC
      - Hold BC
    * - ``clk`` (2.222 ns)
-     - 133.5
-     - 144.4
-     - 728.3
-     - 65.7
+     - 233.1
+     - 142.9
+     - 805.2
+     - 68.6
    * - ``gmii_rx_clk_0`` to ``_7`` (8 ns)
-     - 1,613.0
-     - 165.6
-     - 1,937.7
-     - 75.4
+     - 1,719.4
+     - 146.4
+     - 1,983.3
+     - 75.2
    * - ``gmii_tx_clk_0`` to ``_7`` (8 ns)
-     - 1,815.1
-     - 145.7
-     - 2,040.4
-     - 74.8
+     - 1,606.9
+     - 159.6
+     - 1,930.2
+     - 76.8
    * - ``xgmii_rx_clk_0``, ``_1`` (6.4 ns)
-     - 1,747.3
-     - 164.7
-     - 2,006.0
-     - 79.5
+     - 1,723.7
+     - 151.7
+     - 2,008.1
+     - 70.3
    * - ``xgmii_tx_clk_0``, ``_1`` (6.4 ns)
-     - 1,617.6
-     - 141.1
-     - 2,090.0
-     - 63.3
+     - 1,534.2
+     - 165.0
+     - 2,065.6
+     - 71.9
