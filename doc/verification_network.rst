@@ -775,13 +775,46 @@ design ``net_servo_all`` of ``make test-net-short`` also passed every one of
 its seven cases (5,461 CPU seconds), ``net_step`` with the suite's corrected
 set-up among them, and the servo model was exact on all 311 updates.
 
-On the design with one-step transmit, ``make test-time`` (seed 1) was stopped
-after 4,433 CPU seconds and 2 h 23 min of wall time, at the end of our
-window, so it has no verdict on that design. The machine's load average was
-between 6 and 48 on its eight cores, and the run got about half a core on
-average. The four instances had locked at 1.51, 1.56, 1.61 and 1.66 ms,
-and the run had not reached the end of its 8 ms window, so no time-error
-figure was printed. The full run above took 5,603 CPU seconds.
+On the design with one-step transmit, before the offer hold of the peer
+delay unit, ``make test-time`` (seed 1) ran to its end and passed, 6,291
+checks, in 4,417 CPU seconds and 1 h 53 min of wall time beside other runs.
+The oscillators and lock times were those of the run above, and over the 8 ms
+window:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Time bus (worst, mean)
+     - PPS edge
+     - Triggers (worst, mean)
+     - Worst
+   * - 0
+     - 2.13 ns, +0.01 ns
+     - 0.27 ns
+     - 2.83 ns, +0.59 ns
+     - 2.83 ns
+   * - 1
+     - 3.98 ns, -0.71 ns
+     - 1.15 ns
+     - 4.83 ns, +1.35 ns
+     - 4.83 ns
+   * - 2
+     - 5.82 ns, -1.50 ns
+     - 1.33 ns
+     - 6.88 ns, +2.11 ns
+     - 6.88 ns
+   * - 3
+     - 7.28 ns, -2.13 ns
+     - 1.57 ns
+     - 7.46 ns, +2.75 ns
+     - 7.46 ns
+
+The last instance stayed within 7.46 ns of the grandmaster (limit 40 ns), and
+the worst figure grew by at most 2.05 ns from one instance to the next (limit
+10 ns a hop). The servo model was exact on all 228 updates, the running copy
+of each time bus matched in all of its 6.2 million cycles, and tshark decoded
+all 2,028 frames.
 
 The BMCA tests were then run once each on seed 1 on the integrated design.
 ``net_two_gm``, ``net_four_domains`` and ``net_path_capacity`` ran before the
