@@ -54,7 +54,12 @@ Testbench
        Timestamps are exact, sub-nanoseconds in correctionField, and are taken
        at the same point as the design's ports (see below).
    * - ``wc_axil_master``
-     - AXI4-Lite master with a random skew between address and data.
+     - AXI4-Lite master, the same model as in the system testbench. In the
+       harness every channel (address, data and response) waits up to two
+       cycles at random. Accesses from several processes go out one at a time
+       in call order, and ``write_reg`` and ``read_reg`` count every response
+       other than OKAY. An access called while ``rst_n`` is low is presented
+       once it is high, and one that a reset cuts short returns no response.
    * - ``wc_dut_harness``
      - One instance with its oscillator, ten MACs, the register master, a
        monitor on every receive and transmit interface, and tasks for

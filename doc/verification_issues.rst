@@ -26,6 +26,12 @@ Runs not made
 - ``make test-time`` was stopped after 4,433 CPU seconds on a loaded machine,
   before the end of its window, so the four-hop time error has no verdict on
   this design.
+- The chain and network lists were not run after the top-level harness
+  took the system testbench's AXI4-Lite master. Register accesses in those
+  tests now wait up to two cycles at random on every channel, where the old
+  master delayed only the write address and data. A core reset now cuts
+  short an access in flight instead of holding it over the reset.
+  ``tb_wc_chain`` and ``tb_wc_net`` were only elaborated.
 
 Open items that are not test failures
 -------------------------------------

@@ -12,10 +12,12 @@ the test is picked with ``+TEST=name``.
 
 The testbench contains its own stimulus and checkers:
 
-* an AXI4-Lite master with a random delay on every channel and ``aw`` and
-  ``w`` in either order. Each access returns the clock edges of its own
-  handshakes, and the master drops its valids and readies as soon as
-  ``rst_n`` falls;
+* an AXI4-Lite master (``wc_axil_master``, shared with the top-level
+  harness) with a random delay on every channel and ``aw`` and ``w`` in
+  either order. Each access returns the clock edges of its own handshakes.
+  The master drops its valids and readies as soon as ``rst_n`` falls, and
+  the access then returns ``2'bxx``. An access called while ``rst_n`` is low
+  waits for the release;
 * a GMII and an XGMII frame source per port, used both for the receive
   interface and for the MAC side of the transmit shim (XGMII frames start in
   lane 0 or 4 at random, and the FCS is computed by the testbench);

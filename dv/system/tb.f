@@ -2,7 +2,7 @@
 +incdir+dv/system
 +incdir+dv/tb
 dv/system/sys_clocks.sv
-dv/system/sys_axil_master.sv
+dv/tb/wc_axil_master.sv
 dv/system/sys_gmii_src.sv
 dv/system/sys_xgmii_src.sv
 dv/system/sys_gmii_mon.sv

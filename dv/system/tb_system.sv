@@ -149,7 +149,7 @@ module tb_system;
       `WC_GPTP_PORTS(clk)
   );
 
-  sys_axil_master u_axil (
+  wc_axil_master u_axil (
       .clk(clk),
       .rst_n(rst_n),
       .awaddr(s_axil_awaddr),

@@ -176,8 +176,12 @@ module wc_dut_harness
   end
 `endif
 
-  wc_axil_master axil (
+  // Address, data and response each wait up to two cycles at random
+  wc_axil_master #(
+      .MAX_DELAY(2)
+  ) axil (
       .clk(core_clk),
+      .rst_n(rst_n),
       .awaddr(s_axil_awaddr),
       .awprot(s_axil_awprot),
       .awvalid(s_axil_awvalid),

@@ -182,6 +182,83 @@ module tb_bfm_selftest;
     check(harness.port[8].tx_mon.errors == 0 && harness.port[0].tx_mon.errors == 0, "monitor errors on background");
   endtask
 
+  // Register master against the stand-in's register slave. The reset is driven
+  // directly, because the harness's own core reset task also checks that the
+  // design accepts nothing, and the stand-in's slave does.
+  task automatic register_master();
+    logic [31:0] id;
+    logic [1:0] resp;
+    longint unsigned aw_edge, w_edge, b_edge, next_aw_edge, next_w_edge, next_b_edge;
+    longint unsigned ar_edge, r_edge, next_ar_edge, next_r_edge;
+    bit early = 0;
+    int finished = 0;
+    int errors_before = harness.axil.errors;
+
+    // Called in reset, presented after the release
+    harness.rst_n = 0;
+    fork
+      harness.axil.read(16'h0000, id, resp);
+      begin
+        repeat (20) begin
+          @(posedge harness.core_clk);
+          early |= harness.s_axil_arvalid !== 1'b0;
+        end
+        @(negedge harness.core_clk);
+        harness.rst_n = 1;
+      end
+    join
+    check(!early, "register read presented while rst_n was low");
+    check(id == 32'h5743_4750 && resp == 0, $sformatf("register read after the reset: %08h, response %b", id, resp));
+
+    // Cut short by a reset
+    fork
+      harness.axil.write(16'h0004, 32'h1, 4'hF, resp);
+      begin
+        wait (harness.s_axil_awvalid || harness.s_axil_wvalid);
+        harness.rst_n = 0;
+      end
+    join
+    check(resp === 2'bxx, $sformatf("write cut short by a reset: response %b", resp));
+    early = 0;
+    repeat (4) begin
+      @(posedge harness.core_clk);
+      early |= harness.s_axil_awvalid !== 1'b0 || harness.s_axil_wvalid !== 1'b0;
+    end
+    check(!early, "write valids high in the reset that cut the write short");
+    @(negedge harness.core_clk);
+    harness.rst_n = 1;
+
+    // Back to back without delays
+    harness.axil.max_delay = 0;
+    harness.axil.write_timed(16'h0004, 32'h2, 4'hF, resp, aw_edge, w_edge, b_edge);
+    harness.axil.write_timed(16'h0004, 32'h3, 4'hF, resp, next_aw_edge, next_w_edge, next_b_edge);
+    check(next_aw_edge == b_edge + 1 && next_w_edge == b_edge + 1,
+          $sformatf("second write taken %0d and %0d edges after the first response", next_aw_edge - b_edge, next_w_edge - b_edge));
+    harness.axil.read_timed(16'h0000, id, resp, ar_edge, r_edge);
+    harness.axil.read_timed(16'h0000, id, resp, next_ar_edge, next_r_edge);
+    check(next_ar_edge == r_edge + 1, $sformatf("second read taken %0d edges after the first data", next_ar_edge - r_edge));
+    harness.axil.max_delay = 2;
+
+    // Callers in several processes take turns
+    for (int k = 0; k < 3; k++)
+      fork
+        automatic int caller = k;
+        begin
+          for (int n = 0; n < 6; n++) begin
+            logic [31:0] data;
+            logic [15:0] addr = (n + caller) % 2 ? 16'h0004 : 16'h0000;
+            harness.axil.read_ok(addr, data);
+            check(data == (addr == 0 ? 32'h5743_4750 : 32'd0), $sformatf("caller %0d read %04h: %08h", caller, addr, data));
+            harness.axil.write_ok(16'h0004, 32'(n));
+          end
+          finished++;
+        end
+      join_none
+    wait (finished == 3);
+    check(harness.axil.errors == errors_before, "register accesses with an error response");
+    check(harness.axil.timeouts == 0, "register accesses that timed out");
+  endtask
+
   // Dump the grandmaster's frames and run the pcap checker on them
   task automatic pcap_check();
     string path;
@@ -246,6 +323,7 @@ module tb_bfm_selftest;
     #3000;
     pcap_check();
     harness_traffic();
+    register_master();
     if (failures == 0 && checks > 20) $display("TEST PASSED (%0d checks)", checks);
     else $fatal(1, "TEST FAILED: %0d of %0d checks", failures, checks);
     $finish;
