@@ -235,7 +235,10 @@ module tb_hs_reg;
     $fatal(1, "watchdog");
   end
 
+  // The envs clear done at time 0. From a random start state the flags can read
+  // set before that, so we look only after time 0.
   initial begin
+    #1;
     wait (done[0] && done[1] && done[2]);
     if (errors[0] + errors[1] + errors[2] == 0) $display("TEST PASSED");
     else $error("%0d errors", errors[0] + errors[1] + errors[2]);

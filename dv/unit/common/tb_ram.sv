@@ -256,9 +256,12 @@ module tb_ram;
     $fatal(1, "watchdog");
   end
 
+  // The envs clear done at time 0. From a random start state the flags can read
+  // set before that, so we look only after time 0.
   initial begin
     int total;
     total = 0;
+    #1;
     foreach (done[i]) wait (done[i]);
     foreach (errors[i]) total += errors[i];
     if (total == 0) $display("TEST PASSED");
