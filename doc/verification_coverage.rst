@@ -315,6 +315,23 @@ The simulator's side of the cover points was checked with a system run
 ``COVER_POINTS`` line and 15 samples of seven role changes, and the report
 mapped all of them to bins.
 
+Until the testbenches of ``dv/unit/common`` were fixed, each of their runs
+under Verilator passed at time 0. With ``randinit=`` Verilator also
+randomizes the testbench, so the envs' ``done`` flags could read set before
+the envs cleared them, and the top printed ``TEST PASSED`` at once. Those runs
+gave no data, which is why ``wc_afifo`` (instantiated only by its unit test)
+shows 0 of 17 lines in the figures above. The other ``common`` files got
+their points from the tests of other units. The tops now read the flags only
+after time 0. ``wc_afifo`` has since been removed, because no unit uses it.
+With the fix, ``dv/coverage/run_coverage.sh runs`` (the step of ``make
+coverage-runs``) with ``TEST_LIST`` set to the ``common`` list passed its 15
+runs, and ``report.py`` on their data gave 67 of 67 lines and 32 of 32
+branches for ``common`` before it stopped at the cover points, which that
+list does not bind. ``afifo_fast_writer`` seed 3 first failed there with only
+471 words read (the floor is 500), so the FIFO testbench now times its rounds
+by the slower of its two clocks. The whole flow was not run again, so the
+figures above still hold ``wc_afifo``.
+
 No single arm is excluded yet. Arms that look unreachable, such as the
 ``else`` of a guard on an index that an assertion holds in range, are listed in
 the missed-line files with everything else, and each needs its reason checked

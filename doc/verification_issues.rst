@@ -106,7 +106,11 @@ Open items that are not test failures
   checks that discard (``RSN_FUP_LATE``). The ``RSN_FUP_DUPLICATE`` arm,
   inside the receipt timeout, is not tested at the top level, and the
   reference model does not know the rule.
-- ``rtl/common/wc_afifo.sv`` is in the product file list, but no unit of the
-  design instantiates it (the ports use ``wc_afifo_fill``). Only its unit
-  test runs it, and the coverage report counts it at 0% of its 17 lines. Why
-  that test's runs add no points to it was not looked into.
+- The coverage flow takes a Verilator run as passed when it exits with 0
+  and prints ``TEST PASSED``, even if it ended at time 0. The testbenches of
+  ``dv/unit/common`` did so under a random start state, without any data,
+  until they were fixed (coverage page, Results). In the logs of an earlier
+  whole coverage flow, no run of another testbench ended at time 0.
+- The coverage figures of the coverage page and the README were measured
+  with ``wc_afifo`` still in the product file list, at 0 of 17 lines and 0
+  of 8 branches. ``make coverage`` has not been run since it was removed.

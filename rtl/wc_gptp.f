@@ -5,7 +5,6 @@ rtl/common/wc_ram_sp.sv
 rtl/common/wc_ram_1r1w.sv
 rtl/common/wc_gray_pkg.sv
 rtl/common/wc_afifo_reset.sv
-rtl/common/wc_afifo.sv
 rtl/common/wc_afifo_fill.sv
 rtl/common/wc_hs_reg.sv
 rtl/core/wc_msg_pkg.sv

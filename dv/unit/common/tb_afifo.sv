@@ -1,8 +1,7 @@
-// Asynchronous FIFO testbench, for wc_afifo and for wc_afifo_fill
+// Asynchronous FIFO testbench for wc_afifo_fill
 `timescale 1ps / 1ps
 module tb_afifo_env #(
     parameter int unsigned DEPTH = 4,
-    parameter bit FILL = 1'b0,
     parameter int unsigned ROUNDS = 16,
     parameter int unsigned PHASE_PS = 0
 ) (
@@ -39,9 +38,7 @@ module tb_afifo_env #(
   end
 
   // DUT
-  logic               wr_valid = 1'b0;
   word_t              wr_data = '0;
-  logic               wr_ready;
   logic  [SLICES-1:0] wr_enable = '0;
   logic  [SLICES-1:0] wr_enable_next = '0;
   logic               wr_commit = 1'b0;
@@ -53,53 +50,27 @@ module tb_afifo_env #(
   logic               wr_peer_up;
   logic               rd_peer_up;
 
-  generate
-    if (FILL) begin : g_fill
-      wc_afifo_fill #(
-          .T      (word_t),
-          .DEPTH  (DEPTH),
-          .SLICE_W(SLICE_W)
-      ) dut (
-          .wr_clk        (wr_clk),
-          .wr_rst_n      (wr_rst_n),
-          .wr_data       (wr_data),
-          .wr_enable     (wr_enable),
-          .wr_enable_next(wr_enable_next),
-          .wr_commit     (wr_commit),
-          .wr_free       (wr_free),
-          .wr_free_next  (wr_free_next),
-          .rd_clk        (rd_clk),
-          .rd_rst_n      (rd_rst_n),
-          .rd_valid      (rd_valid),
-          .rd_data       (rd_data),
-          .rd_ready      (rd_ready),
-          .wr_peer_up    (wr_peer_up),
-          .rd_peer_up    (rd_peer_up)
-      );
-
-      assign wr_ready = wr_free;
-    end else begin : g_plain
-      wc_afifo #(
-          .T    (word_t),
-          .DEPTH(DEPTH)
-      ) dut (
-          .wr_clk    (wr_clk),
-          .wr_rst_n  (wr_rst_n),
-          .wr_valid  (wr_valid),
-          .wr_data   (wr_data),
-          .wr_ready  (wr_ready),
-          .rd_clk    (rd_clk),
-          .rd_rst_n  (rd_rst_n),
-          .rd_valid  (rd_valid),
-          .rd_data   (rd_data),
-          .rd_ready  (rd_ready),
-          .wr_peer_up(wr_peer_up),
-          .rd_peer_up(rd_peer_up)
-      );
-
-      assign wr_free_next = 1'b0;
-    end
-  endgenerate
+  wc_afifo_fill #(
+      .T      (word_t),
+      .DEPTH  (DEPTH),
+      .SLICE_W(SLICE_W)
+  ) dut (
+      .wr_clk        (wr_clk),
+      .wr_rst_n      (wr_rst_n),
+      .wr_data       (wr_data),
+      .wr_enable     (wr_enable),
+      .wr_enable_next(wr_enable_next),
+      .wr_commit     (wr_commit),
+      .wr_free       (wr_free),
+      .wr_free_next  (wr_free_next),
+      .rd_clk        (rd_clk),
+      .rd_rst_n      (rd_rst_n),
+      .rd_valid      (rd_valid),
+      .rd_data       (rd_data),
+      .rd_ready      (rd_ready),
+      .wr_peer_up    (wr_peer_up),
+      .rd_peer_up    (rd_peer_up)
+  );
 
   // Scoreboard: every accepted word is expected once, in order, unless a
   // reset flushes it first
@@ -128,23 +99,6 @@ module tb_afifo_env #(
     word_number++;
     return value;
   endfunction
-
-  // Plain writer: holds a refused word, otherwise offers at random
-  task automatic plain_write_cycle();
-    if (wr_valid && wr_ready) begin
-      if (in_reset) begin
-        $error("write accepted while a side is in reset");
-        errors++;
-      end
-      expected.push_back(wr_data);
-      accepted++;
-    end
-    #1;
-    if (!(wr_valid && !wr_ready) || in_reset) begin
-      wr_valid = eager || $urandom_range(0, 99) < valid_percent;
-      wr_data  = new_word();
-    end
-  endtask
 
   // Fill writer: a row is written in random pieces over several cycles, and
   // part of the next row may be written in the cycle that commits this one.
@@ -213,13 +167,12 @@ module tb_afifo_env #(
   endtask
 
   always @(posedge wr_clk) begin
-    if (in_reset && (wr_ready || wr_free_next)) begin
+    if (in_reset && (wr_free || wr_free_next)) begin
       $error("write side ready while a side is in reset");
       errors++;
     end
-    if (wr_peer_up && !wr_ready) full_seen++;
-    if (FILL) fill_write_cycle();
-    else plain_write_cycle();
+    if (wr_peer_up && !wr_free) full_seen++;
+    fill_write_cycle();
   end
 
   // Reader
@@ -297,6 +250,15 @@ module tb_afifo_env #(
     first_access();
   endtask
 
+  // Rounds are timed by the slower clock, so a slow reader still sees enough
+  // words for the floor below
+  task automatic slow_cycles(input int unsigned cycles);
+    repeat (cycles) begin
+      if (wr_ps >= rd_ps) @(posedge wr_clk);
+      else @(posedge rd_clk);
+    end
+  endtask
+
   initial begin
     errors = 0;
     done   = 1'b0;
@@ -316,7 +278,7 @@ module tb_afifo_env #(
       // now and then so the FIFO fills
       valid_percent = $urandom_range(20, 100);
       ready_percent = $urandom_range(10, 100);
-      repeat ($urandom_range(50, 400)) @(posedge wr_clk);
+      slow_cycles($urandom_range(50, 400));
       if (round % 3 == 2) begin
         ready_percent = 0;
         repeat (4 * DEPTH + 10) @(posedge wr_clk);
@@ -343,55 +305,36 @@ module tb_afifo_env #(
       $error("the FIFO never filled");
       errors++;
     end
-    if (FILL && early_rows == 0) begin
+    if (early_rows == 0) begin
       $error("no row was begun in the cycle that committed the one before");
       errors++;
     end
     $display(
-        "depth %0d%s: %0d accepted, %0d read, %0d flushed by resets, full %0d cycles, %0d rows begun early",
-        DEPTH, FILL ? " (fill)" : "", accepted, delivered, flushed, full_seen, early_rows);
+        "depth %0d: %0d accepted, %0d read, %0d flushed by resets, full %0d cycles, %0d rows begun early",
+        DEPTH, accepted, delivered, flushed, full_seen, early_rows);
     done = 1'b1;
   end
 
 endmodule
 
 module tb_afifo;
-  logic done  [4];
-  int   errors[4];
+  logic done  [2];
+  int   errors[2];
 
   tb_afifo_env #(
-      .DEPTH(4),
-      .FILL (1'b0)
-  ) env_plain4 (
+      .DEPTH   (4),
+      .PHASE_PS(555)
+  ) env_depth4 (
       .done  (done[0]),
       .errors(errors[0])
   );
 
   tb_afifo_env #(
       .DEPTH   (8),
-      .FILL    (1'b0),
-      .PHASE_PS(1234)
-  ) env_plain8 (
+      .PHASE_PS(2020)
+  ) env_depth8 (
       .done  (done[1]),
       .errors(errors[1])
-  );
-
-  tb_afifo_env #(
-      .DEPTH   (4),
-      .FILL    (1'b1),
-      .PHASE_PS(555)
-  ) env_fill4 (
-      .done  (done[2]),
-      .errors(errors[2])
-  );
-
-  tb_afifo_env #(
-      .DEPTH   (8),
-      .FILL    (1'b1),
-      .PHASE_PS(2020)
-  ) env_fill8 (
-      .done  (done[3]),
-      .errors(errors[3])
   );
 
   initial begin
@@ -399,10 +342,13 @@ module tb_afifo;
     $fatal(1, "watchdog");
   end
 
+  // The envs clear done at time 0. From a random start state the flags can read
+  // set before that, so we look only after time 0.
   initial begin
     int total;
-    wait (done[0] && done[1] && done[2] && done[3]);
-    total = errors[0] + errors[1] + errors[2] + errors[3];
+    #1;
+    wait (done[0] && done[1]);
+    total = errors[0] + errors[1];
     if (total == 0) $display("TEST PASSED");
     else $error("%0d errors", total);
     $finish;
