@@ -44,6 +44,12 @@ Runs not made
 - ``make test-time`` was stopped after 4,433 CPU seconds on a loaded machine,
   before the end of its window, so the four-hop time error has no verdict on
   this design.
+- The chain and network lists were not run after the top-level harness
+  took the system testbench's AXI4-Lite master. Register accesses in those
+  tests now wait up to two cycles at random on every channel, where the old
+  master delayed only the write address and data. A core reset now cuts
+  short an access in flight instead of holding it over the reset.
+  ``tb_wc_chain`` and ``tb_wc_net`` were only elaborated.
 
 Open items that are not test failures
 -------------------------------------
@@ -173,10 +179,6 @@ Open items that are not test failures
   model predicts only the discards of the one-step receive rule, so the case
   compares the Sync discard counter with it over a 10 us span in which no
   other Sync discard is due on that port.
-- ``rtl/common/wc_afifo.sv`` is in the product file list, but no unit of the
-  design instantiates it (the ports use ``wc_afifo_fill``). Only its unit
-  test runs it, and the coverage report counts it at 0% of its 17 lines. Why
-  that test's runs add no points to it was not looked into.
 - A write of ``CNT_CTRL.CLEAR`` under traffic holds reception and every
   port's next frame for up to about 260 cycles (0.58 us), because no counter
   event is taken while the 256 words are cleared (interface specification,
@@ -198,3 +200,11 @@ Open items that are not test failures
   setup on every clock at both corners (core 233.1 ps at WC). The fix is to
   register the sequencer's decision, which changes when a Sync is taken, and
   it has not been made.
+- The coverage flow takes a Verilator run as passed when it exits with 0
+  and prints ``TEST PASSED``, even if it ended at time 0. The testbenches of
+  ``dv/unit/common`` did so under a random start state, without any data,
+  until they were fixed (coverage page, Results). In the logs of an earlier
+  whole coverage flow, no run of another testbench ended at time 0.
+- The coverage figures of the coverage page and the README were measured
+  with ``wc_afifo`` still in the product file list, at 0 of 17 lines and 0
+  of 8 branches. ``make coverage`` has not been run since it was removed.
