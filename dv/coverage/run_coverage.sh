@@ -85,7 +85,10 @@ run_one() {
   status=$?
   times >"$dir/times.txt"
   cpu=cpu=$(cpu_seconds "$dir/times.txt")s
-  if [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$dir/run.log"; then
+  # A run that stops at time 0 has seen no stimulus, whatever it printed
+  if grep -q '\$finish at 0s;' "$dir/run.log"; then
+    echo "FAIL $name seed=$seed ended at time 0 $cpu log=$dir/run.log"
+  elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$dir/run.log"; then
     mv "$dir/partial.dat" "$dir/coverage.dat"
     echo "PASS $name seed=$seed $cpu"
   elif [ "$status" -eq 124 ]; then
