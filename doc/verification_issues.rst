@@ -200,11 +200,11 @@ Open items that are not test failures
   setup on every clock at both corners (core 233.1 ps at WC). The fix is to
   register the sequencer's decision, which changes when a Sync is taken, and
   it has not been made.
-- The coverage flow takes a Verilator run as passed when it exits with 0
-  and prints ``TEST PASSED``, even if it ended at time 0. The testbenches of
-  ``dv/unit/common`` did so under a random start state, without any data,
-  until they were fixed (coverage page, Results). In the logs of an earlier
-  whole coverage flow, no run of another testbench ended at time 0.
+- The testbenches of ``dv/unit/common`` printed ``TEST PASSED`` at time 0
+  under Verilator's random start state, without any data, until they were
+  fixed (coverage page, Results). The coverage flow now fails every run that
+  ends at time 0. In the logs of an earlier whole coverage flow, no run of
+  another testbench ended at time 0.
 - The coverage figures of the coverage page and the README were measured
   with ``wc_afifo`` still in the product file list, at 0 of 17 lines and 0
   of 8 branches. ``make coverage`` has not been run since it was removed.
