@@ -5,7 +5,6 @@ rtl/common/wc_ram_sp.sv
 rtl/common/wc_ram_1r1w.sv
 rtl/common/wc_gray_pkg.sv
 rtl/common/wc_afifo_reset.sv
-rtl/common/wc_afifo.sv
 rtl/common/wc_hs_reg.sv
 rtl/core/wc_pdelay_pkg.sv
 rtl/core/wc_pdelay_alu_port.sv
