@@ -31,7 +31,8 @@ reads its counters.
   gPTP frame, and the one-step slot with correction insertion, FCS correction,
   lane-4 term and twoStepFlag fallback.
 - Receive dispatch with header validation, a counted reason for every discard,
-  and the Announce path-trace stream with loop detection.
+  offers that the peer delay unit keeps while it works on them, and the
+  Announce path-trace stream with loop detection.
 - Peer delay requester and responder on every port, with the common mean link
   delay service, neighborRateRatio, meanLinkDelay threshold, lost and multiple
   responses, and asCapable.
@@ -142,20 +143,33 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Synthesized netlist, one top-level test | passes | passed: `gate_chain`, B as the netlist and A as RTL, asCapable, two-step and one-step relay at 1G and 10G, 144 corrections within the model, 436 frames decoded by tshark, no unknown output bit (1,012 CPU seconds, 25 minutes) | `make pnr`, `make gate-chain` |
 | `make pnr` as a whole | passes | passed, every step, in 44 minutes on three threads (`doc/verification_signoff.rst`) | `make pnr` |
 
-Release 1.0 is not declared. `make pnr` passes as a whole, coverage is in CI
-at target, CI is within its CPU budget and no listed issue is a data
-corruption or a hang, but the long network forms and a part of
-`make test-long` have not been run on this design, and the four-hop time
-error has no verdict on it yet.
+Release 1.0 is not declared. `make pnr` passes as a whole on the final
+design, and CI, with coverage, runs within its budget, but three conditions
+are open: the long network runs (`make test-net`, `make test-net-short`'s
+servo suite) and `make test-time` passed on the design before the offer hold
+of the peer delay unit and have not been run again since; the synthesis
+estimate misses the core clock by 10.9 ps; and a Follow_Up offer waiting on
+the context port has no shown bound (known issues below).
 
 ## Known issues
 
 No test is listed as failing in `dv/known_issues.list`. The open items are
 detailed in `doc/verification_issues.rst`:
 
-- Not run on this design: the long network forms (`make test-net`), nine
-  two-step long forms, the single chain runs and seeds 2 and 4 of `e2e_long`
-  in `make test-long`, and `make test-time` to its end.
+- `make test-net`, `make test-time` and `net_servo_all` passed on the design
+  before the offer hold of the peer delay unit, and were not run after it.
+- The synthesis estimate misses the core clock by 10.9 ps on a path into the
+  Sync sequencer's decision (the routed layout meets it with 233.1 ps).
+- `wc_sync` takes a Follow_Up only when the context port is granted, so a
+  steady stream of frames for the other consumers could keep it from being
+  taken. Not seen, not bounded.
+- A held Pdelay offer stops the receive dispatch for up to 512 cycles, and a
+  response whose job starts after the fourth offer cycle can still lose its
+  offer. The relay latency with held offers is not measured at the top level.
+- A write of `CNT_CTRL.CLEAR` under traffic holds reception and transmission
+  for up to 0.58 us, and two servo steps in one clear count as one event.
+- The servo's gains and limits sit in a register file without a reset, so
+  software writes them before it enables a servo.
 - A one-step Sync is relayed at its first look, before it is taken. If its
   port goes down while the offer is withdrawn, the two-step ports have sent a
   Sync whose Follow_Up never comes.
@@ -166,6 +180,9 @@ detailed in `doc/verification_issues.rst`:
   meanLinkDelay, as the peer delay specification allows.
 - The egress latency is added to the one-step correction unscaled by the
   rate ratio (0.57 ns at 600 ns and 1,100 ppm in the unit test).
-- The formal fallback property of an unloaded slot is bounded (depth 37).
+- As grandmaster, a domain sends Syncs on every master port at the interval
+  of its lowest eligible port.
+- Two formal properties are bounded (slot fallback at depth 37,
+  `p_rx_taken_offered` at depth 24).
 - `wc_msg` and `wc_sync` exceed their flip-flop allocations by 69 and 4 with
   kept module ports.
