@@ -129,7 +129,7 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Core share of a one-step relay to nine ports | 0.44 us | worst 420.6 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-top` (`onestep_latency`) |
 | Time error per hop at the egress pins | 10 ns | worst 3.65 ns at A and 3.72 ns for B's hop (`chain_suite`), 4.05 ns and 3.67 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 7.46 ns at its trigger pins and 7.28 ns on its time bus, the instances at 2.83, 4.83, 6.88 and 7.46 ns (`net_time_error`, 4,417 CPU seconds), on the design before the offer hold of the peer delay unit | `make test-time` |
-| Servo against the double-precision model | within the servo specification's tolerances | exact on every one of 311 updates of the full servo suite, whose seven cases all passed (5,461 CPU seconds) | `make test-net-short` (`net_servo_all`) |
+| Servo against the double-precision model | within the servo specification's tolerances | exact on every one of 311 updates of the full servo suite, whose seven cases all passed (2,566 CPU seconds), on the design before the offer hold of the peer delay unit | `make test-net-short` (`net_servo_all`) |
 | One-step fallback under load | a fallback only where the correction cannot be ready | none of 297 Syncs fell back with four domains within 1 us, Pdelay and background frames on every port | `make test-top` (`onestep_fallback_load`) |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain, system and network run decodes with the expected fields and a good FCS | `make test-top` |
 | Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; two bounded (the slot fallback by BMC to depth 37, `p_rx_taken_offered` to depth 24), the rest without bound; each property also runs as SVA in the simulator; 800 CPU seconds in CI | `make formal` |
