@@ -124,18 +124,18 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,534 ps at WC | `make pnr` |
 | Port units' flip-flops | 400 GMII and 800 XGMII receive, 550 transmit | `wc_port_rx` 4,566 and `wc_port_tx` 5,146 over the ten ports (allocations 4,800 and 5,500) | `make synth` |
 | Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_msg` 2,069 (2,000), `wc_csr` 1,773, `wc_bmca` 1,464, `wc_tio` 1,440, `wc_alu` 1,347, `wc_sync` 1,204 (1,200), `wc_rx_dispatch` 975, `wc_vclk` 936, `wc_pdelay` 740, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
-| Relayed correction against the reference model | within 1 ns | within 1 ns on all 863 relayed Follow_Ups of `chain_suite` (198 negative incoming corrections) and on the 2,361 relayed Follow_Ups and 1,385 one-step Syncs of `onestep_suite` (worst 0.002 ns beyond the model's range, 162 negative incoming corrections) | `make test-top` (`chain_suite`, `onestep_suite`) |
+| Relayed correction against the reference model | within 1 ns | within 1 ns on all 863 relayed Follow_Ups of `chain_suite` (198 negative incoming corrections) and on the 2,397 relayed Follow_Ups and 1,421 one-step Syncs of `onestep_suite` (worst 0.003 ns beyond the model's range, 162 negative incoming corrections) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Relay latency to idle master ports | 1.5 us | within 1.5 us on every idle port (`latency` case of `chain_suite`, `onestep_latency` case of `onestep_suite`) | `make test-top` (`chain_suite`, `onestep_suite`) |
-| Core share of a one-step relay to nine ports | 0.44 us | worst 420.6 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-top` (`onestep_latency`) |
-| Time error per hop at the egress pins | 10 ns | worst 3.65 ns at A and 3.72 ns for B's hop (`chain_suite`), 4.05 ns and 3.67 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-top` (`chain_suite`, `onestep_suite`) |
+| Core share of a one-step relay to nine ports | 0.44 us | worst 420.7 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-top` (`onestep_latency`) |
+| Time error per hop at the egress pins | 10 ns | worst 4.06 ns at A and 2.83 ns for B's hop (`chain_suite`), 4.64 ns and 3.66 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 7.46 ns at its trigger pins and 7.28 ns on its time bus, the instances at 2.83, 4.83, 6.88 and 7.46 ns (`net_time_error`, 4,417 CPU seconds), on the design before the offer hold of the peer delay unit | `make test-time` |
 | Servo against the double-precision model | within the servo specification's tolerances | exact on every one of 311 updates of the full servo suite, whose seven cases all passed (2,566 CPU seconds), on the design before the offer hold of the peer delay unit | `make test-net-short` (`net_servo_all`) |
 | One-step fallback under load | a fallback only where the correction cannot be ready | none of 297 Syncs fell back with four domains within 1 us, Pdelay and background frames on every port | `make test-top` (`onestep_fallback_load`) |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain, system and network run decodes with the expected fields and a good FCS | `make test-top` |
-| Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; two bounded (the slot fallback by BMC to depth 37, `p_rx_taken_offered` to depth 24), the rest without bound; each property also runs as SVA in the simulator; 800 CPU seconds in CI | `make formal` |
+| Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; two bounded (the slot fallback by BMC to depth 37, `p_rx_taken_offered` to depth 24), the rest without bound; each property also runs as SVA in the simulator; 783 CPU seconds in CI | `make formal` |
 | Mutants | 30, at most two waived | 78 rows: 73 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
-| Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 95.5% of lines and 92.0% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded), 325 of 325 Verilator runs passed | `make coverage` |
-| CI time | half an hour on eight cores, under 10,000 CPU seconds | met: 7,765 CPU seconds and 18 min 20 s in a clean clone with an empty HOME on an otherwise idle machine (`make test-top` 2,710, coverage builds and runs 3,502, proofs 790, mutants 706). That run lacked the flow-scripts variable that the five mutant proofs need to find the cell libraries, so they failed there; `make mutants` run again in the same clone with it passed (478 CPU seconds). The run before, on the tree before the last testbench and document changes, passed in full in 8,173 CPU seconds and 35 min beside other runs | `.ci/run` |
+| Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 95.8% of lines and 92.3% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded), 332 of 332 Verilator runs passed | `make coverage` |
+| CI time | half an hour on eight cores, under 10,000 CPU seconds | CPU limit met: 9,453 CPU seconds and 33 min 23 s in a clean clone with an empty HOME, with other simulations on the machine for part of the run (`make test-top` 2,869, coverage builds 1,345 and runs 3,831, proofs 783, mutants 495). An earlier tree took 7,765 CPU seconds and 18 min 20 s on an idle machine | `.ci/run` |
 | Layout, whole design | every net routed, no router DRC violation | met: 245,383 standard cells and 12 RAM macros, cell area 26,118 um2 in a die of 80,208 um2, 0 DRC violations | `make pnr` |
 | Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 233.1 ps (WC) and 805.2 ps (BC), hold 142.9 ps and 68.6 ps | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 19 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (5 to 55 s, `wc_rx_dispatch` apart in 119 s) | `make pnr` |
