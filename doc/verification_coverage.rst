@@ -228,6 +228,71 @@ exclusion removed.
 Results
 -------
 
+CI's run of ``.ci/run`` on the final tree, in a clean clone, gave the figures
+below: 332 of 332 Verilator runs passed in 27 builds, 95.8% of lines and 92.3%
+of branches, and 49 of 49 cover-point bins hit, so the target is met. The
+``servo`` and ``bmca`` unit lists run in the simulator in CI, so those units
+count only what the system list reaches. ``wc_afifo`` has been removed, and
+``common`` is now complete.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``alu``
+     - 227/228 (99.6%)
+     - 96/97 (99.0%)
+   * - ``bmca``
+     - 720/790 (91.1%)
+     - 284/329 (86.3%)
+   * - ``common``
+     - 67/67 (100.0%)
+     - 32/32 (100.0%)
+   * - ``csr``
+     - 442/458 (96.5%)
+     - 224/238 (94.1%)
+   * - ``gptp``
+     - 21/21 (100.0%)
+     - 2/2 (100.0%)
+   * - ``lclk``
+     - 35/35 (100.0%)
+     - 12/12 (100.0%)
+   * - ``msg``
+     - 1476/1495 (98.7%)
+     - 554/581 (95.4%)
+   * - ``pdelay``
+     - 863/874 (98.7%)
+     - 295/308 (95.8%)
+   * - ``port_rx``
+     - 204/208 (98.1%)
+     - 83/91 (91.2%)
+   * - ``port_tx``
+     - 423/427 (99.1%)
+     - 178/186 (95.7%)
+   * - ``rx_dispatch``
+     - 436/444 (98.2%)
+     - 209/218 (95.9%)
+   * - ``servo``
+     - 347/515 (67.4%)
+     - 145/254 (57.1%)
+   * - ``sync``
+     - 1076/1082 (99.4%)
+     - 556/569 (97.7%)
+   * - ``tio``
+     - 580/581 (99.8%)
+     - 385/393 (98.0%)
+   * - ``vclk``
+     - 106/108 (98.1%)
+     - 41/44 (93.2%)
+   * - Total
+     - 7023/7333 (95.8%)
+     - 3096/3354 (92.3%)
+
+An earlier run is described below, because it shows how the flow was
+brought to its target.
+
 The figures below are from ``make coverage``'s flow (``make coverage-runs``,
 then ``report.py`` on the merged data) over every unit list, the
 formal-simulation list and the system list, 372 runs in 28 builds, on the
