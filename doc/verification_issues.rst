@@ -27,29 +27,19 @@ the new ``dispatch_hold`` (21 runs) took 12.
 Runs not made
 -------------
 
-- Every one-step long form of ``make test-long`` has been run on the design
-  with one-step transmit (see the verification page, Long forms), and every
-  one passed. Three of them (``onestep_domains_long``,
-  ``onestep_late_load_long`` and ``onestep_core_reset_long``) first failed
-  run alone on testbench faults that the suite's earlier cases hid, and
-  passed after those were fixed (302, 391 and 459 CPU seconds).
-- The long forms of the network tests (``make test-net``), the single runs
-  of ``make test-long``, seeds 2 and 4 of ``e2e_long`` and nine two-step long
-  forms (``rollover``, ``link_down``, ``master_down``, ``reset_core``,
-  ``reset_gmii_tx``, ``reset_xgmii_tx``, ``axis_cut``, ``cpl_early`` and
-  ``domain0_off``) were not run on the design with one-step transmit, because
-  they did not fit the CPU time we had. Nine other two-step long forms and
-  every network short form but ``net_servo_all`` passed on it (verification
-  page, Long forms, and the network page).
-- ``make test-time`` was stopped after 4,433 CPU seconds on a loaded machine,
-  before the end of its window, so the four-hop time error has no verdict on
-  this design.
-- The chain and network lists were not run after the top-level harness
-  took the system testbench's AXI4-Lite master. Register accesses in those
-  tests now wait up to two cycles at random on every channel, where the old
-  master delayed only the write address and data. A core reset now cuts
-  short an access in flight instead of holding it over the reset.
-  ``tb_wc_chain`` and ``tb_wc_net`` were only elaborated.
+- ``make test-net`` (17 runs), ``net_servo_all`` of ``make test-net-short``
+  and ``make test-time`` passed on the design before the offer hold of the
+  peer delay unit (network page, Long forms), and were not run again on the
+  final design. The offer hold changes only when the receive dispatch may
+  withdraw a Pdelay_Resp or Pdelay_Resp_Follow_Up offer.
+- The other runs of ``make test-net-short`` and all of ``make test-long``
+  were run again on the final design, with the testbench from before the
+  shared AXI4-Lite master (verification page, Long forms, and the network
+  page).
+- With the shared AXI4-Lite master, whose register accesses wait up to two
+  cycles at random on every channel and are cut short by a core reset, the
+  chain and network testbenches have run only CI's suites (``chain_suite``,
+  ``onestep_suite``, ``net_servo``), which passed.
 
 Open items that are not test failures
 -------------------------------------
@@ -205,6 +195,3 @@ Open items that are not test failures
   fixed (coverage page, Results). The coverage flow now fails every run that
   ends at time 0. In the logs of an earlier whole coverage flow, no run of
   another testbench ended at time 0.
-- The coverage figures of the coverage page and the README were measured
-  with ``wc_afifo`` still in the product file list, at 0 of 17 lines and 0
-  of 8 branches. ``make coverage`` has not been run since it was removed.
