@@ -792,7 +792,18 @@ and 40. All 30 runs passed in 12,267 CPU seconds and 67 minutes of wall time.
 
 Over these 30 runs every relayed correction was within the model's range
 (widest 8.898 ns), the worst hop error was 3.81 ns at A and 3.73 ns for B's
-hop alone, and tshark decoded all 17,296 frames. The simulator
+hop alone, and tshark decoded all 17,296 frames.
+
+After the offer hold of the peer delay unit, ``make test-long`` was run again
+whole on the final design, with the testbench from before the shared
+AXI4-Lite master, four runs at a time beside CI and the network runs. All 57
+runs passed, in 22,496 CPU seconds and 87 minutes of wall time, of which
+about 15 minutes were a pause while CI ran. Every relayed correction was
+within 0.002 ns of the model's range (widest 8.898 ns), the worst hop error
+was 4.18 ns at A and 3.73 ns for B's hop alone, 2,561 one-step Syncs were
+checked at the pins with one fallback (a case that provokes it), and tshark
+decoded all 34,538 frames. ``onestep_fallback_load_long`` saw no fallback in
+594 Syncs, and ``onestep_duplicate_long`` passed (237 CPU seconds). The simulator
 ran more than one thread at times, so a run's CPU seconds can exceed its wall
 time.
 
