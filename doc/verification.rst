@@ -801,7 +801,8 @@ runs passed, in 22,496 CPU seconds and 87 minutes of wall time, of which
 about 15 minutes were a pause while CI ran. Every relayed correction was
 within 0.002 ns of the model's range (widest 8.898 ns), the worst hop error
 was 4.18 ns at A and 3.73 ns for B's hop alone, 2,561 one-step Syncs were
-checked at the pins with one fallback (a case that provokes it), and tshark
+checked at the pins with one fallback (``onestep_core_reset_long``, whose core
+reset makes the shim fall back), and tshark
 decoded all 34,538 frames. ``onestep_fallback_load_long`` saw no fallback in
 594 Syncs, and ``onestep_duplicate_long`` passed (237 CPU seconds). The simulator
 ran more than one thread at times, so a run's CPU seconds can exceed its wall
