@@ -130,6 +130,7 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Time error per hop at the egress pins | 10 ns | worst 4.06 ns at A and 2.83 ns for B's hop (`chain_suite`), 4.64 ns and 3.66 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 7.46 ns at its trigger pins and 7.28 ns on its time bus, the instances at 2.83, 4.83, 6.88 and 7.46 ns (`net_time_error`, 4,417 CPU seconds), on the design before the offer hold of the peer delay unit | `make test-time` |
 | Servo against the double-precision model | within the servo specification's tolerances | exact on every one of 311 updates of the full servo suite, whose seven cases all passed (2,566 CPU seconds), on the design before the offer hold of the peer delay unit | `make test-net-short` (`net_servo_all`) |
+| Long runs outside CI | pass | `make test-long`: 57 of 57 runs passed on the final design (22,496 CPU seconds); `make test-net`: 17 of 17 passed (14,322 CPU seconds) on the design before the offer hold | `make test-long`, `make test-net` |
 | One-step fallback under load | a fallback only where the correction cannot be ready | none of 297 Syncs fell back with four domains within 1 us, Pdelay and background frames on every port | `make test-top` (`onestep_fallback_load`) |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain, system and network run decodes with the expected fields and a good FCS | `make test-top` |
 | Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; two bounded (the slot fallback by BMC to depth 37, `p_rx_taken_offered` to depth 24), the rest without bound; each property also runs as SVA in the simulator; 783 CPU seconds in CI | `make formal` |
