@@ -658,6 +658,15 @@ with the set-up that writes back only the two limits among them: 8,229
 checks, the servo model exact on all 311 updates, 3,732 frames decoded, in
 2,566 CPU seconds and 62 minutes of wall time.
 
+On the final design, with the offer hold, the runs of ``make test-net-short``
+other than ``net_servo_all`` were made again, two at a time beside other
+runs, with the testbench from before the shared AXI4-Lite master. All passed,
+in 4,179 CPU seconds: ``net_bmca_all`` with every case (2,049 checks, 1,973
+frames, 1,801 CPU seconds), ``net_four_domains_short`` (1,824 checks, 614),
+``net_ring_short`` (271 checks, 851), ``net_dr1_short`` (249 checks, 255),
+``net_dr1_randinit_short`` (249 checks, 317) and ``net_neighbor_short`` (256
+checks, 341).
+
 Earlier runs
 ~~~~~~~~~~~~
 
