@@ -633,7 +633,8 @@ received and as discarded. ``wc_csr`` adds one to the counter an event
 names. Events are taken round robin into
 a four-entry queue and counted by a read, an increment and a write back, so
 the pipeline counts one event every two cycles. A fallback pulse is held as a
-pending count of up to three per port until its turn.
+pending count of up to 15 per port until its turn, more than the nine frames
+that a 10 Gb/s port can pass during a clear.
 
 ``LAST_DISCARD`` holds the last discard event to enter the counter pipeline.
 Its reason field is the ``wc_cnt_reason_e`` code of the unit that discarded

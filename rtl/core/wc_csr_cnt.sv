@@ -42,7 +42,7 @@ module wc_csr_cnt
   localparam int unsigned FALLBACK_REQ = NUM_CNT_SRC;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned PENDING_W = 2;
+  localparam int unsigned PENDING_W = 4;
   localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
 
   typedef struct packed {
@@ -113,7 +113,8 @@ module wc_csr_cnt
     end
   end
 
-  // A pending count saturates at three, which only a long clear can reach.
+  // A 10G port passes up to nine frames during a clear, so each port keeps a
+  // count of up to 15 fallbacks until its turn.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NP; p++) fallback_pending[p] <= '0;

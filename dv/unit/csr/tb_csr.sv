@@ -683,6 +683,8 @@ module tb_csr
   bit hot_counters = 1'b0;
   int unsigned event_rate = 50;
   int unsigned fallback_rate = 0;
+  int unsigned burst_left[NP];
+  int unsigned burst_gap = 30;
   int unsigned directed_left[NUM_CNT_SRC];
   wc_cnt_evt_t directed_event;
 
@@ -768,6 +770,24 @@ module tb_csr
     end
   end
 
+  // Round robin: no source is taken twice while another one waits
+  int unsigned taken_while_waiting[NUM_CNT_SRC][NUM_CNT_SRC];
+  always @(posedge clk) begin
+    for (int s = 0; s < NUM_CNT_SRC; s++) begin
+      if (!rst_n || !cnt_valid[s] || cnt_ready[s]) begin
+        for (int j = 0; j < NUM_CNT_SRC; j++) taken_while_waiting[s][j] = 0;
+      end else begin
+        for (int j = 0; j < NUM_CNT_SRC; j++) begin
+          if (j != s && cnt_valid[j] && cnt_ready[j]) begin
+            taken_while_waiting[s][j]++;
+            if (taken_while_waiting[s][j] == 2)
+              fail($sformatf("source %0d taken twice while source %0d waits", j, s));
+          end
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < NP; p++) begin : g_fallback
     int unsigned quiet;
     always @(posedge clk or negedge rst_n) begin
@@ -777,7 +797,12 @@ module tb_csr
       end else begin
         fallback_pulse[p] <= 1'b0;
         if (quiet != 0) quiet--;
-        else if (traffic && $urandom_range(0, 99) < fallback_rate) begin
+        else if (burst_left[p] != 0) begin
+          fallback_pulse[p] <= 1'b1;
+          count_model[240+p]++;
+          burst_left[p]--;
+          quiet = burst_gap;
+        end else if (traffic && $urandom_range(0, 99) < fallback_rate) begin
           fallback_pulse[p] <= 1'b1;
           count_model[240+p]++;
           quiet = 300;
@@ -1205,6 +1230,22 @@ module tb_csr
     check_counters_exact();
   endtask
 
+  // Fallbacks of every port at the 10G frame rate, started right after a clear
+  task automatic test_fallback_clear();
+    logic [15:0] kept;
+    wait_counters_ready();
+    kept = last_discard_model;
+    counters_reset_model();
+    last_discard_model = kept;
+    write_ok(16'h009C, 1);
+    for (int p = 0; p < NP; p++) burst_left[p] = 9;
+    for (int p = 0; p < NP; p++) wait (burst_left[p] == 0);
+    wait_counters_ready();
+    check_counters_exact();
+    for (int p = 0; p < NP; p++)
+      if (count_model[240+p] != 9) fail($sformatf("port %0d sent %0d fallbacks", p, count_model[240+p]));
+  endtask
+
   task automatic test_irq();
     logic [31:0] value;
     logic [ 1:0] resp;
@@ -1323,6 +1364,7 @@ module tb_csr
     end
     if (name == "latency_hold" || name == "all") test_latency_hold();
     if (name == "counters" || name == "all") test_counters();
+    if (name == "fallback_clear" || name == "all") test_fallback_clear();
     if (name == "irq" || name == "all") test_irq();
     if (name == "reset" || name == "all") test_reset_midway();
 
