@@ -255,8 +255,9 @@ The copy is reloaded from the update (``{Ad', 24'h0}``) only when the update
 has ``step`` set, or when its domain is the time-bus domain and the copy holds
 another domain or none. When ``regs.time_bus_domain`` changes, ``bus_valid``
 falls in the same cycle, the servo re-anchors the new domain as its next job,
-and the reload of that update raises ``bus_valid`` again. ``bus_valid`` is high
-only while the copy holds the selected domain and its anchor is valid.
+and the reload of that update raises ``bus_valid`` again. ``bus_valid`` rises
+in the cycle after the copy first holds ``D(T)``, and it is high only while
+the copy holds the selected domain and its anchor is valid.
 
 Model and tolerance
 -------------------

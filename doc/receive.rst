@@ -392,7 +392,8 @@ different consumers, may pass each other.
 Counter events
 --------------
 
-Every frame ends in exactly one counter event:
+Every frame ends in exactly one counter event, except a frame that the port
+unit drops whole while its FIFO is backed up, which is not counted:
 
 .. list-table::
    :header-rows: 1
