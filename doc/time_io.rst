@@ -271,8 +271,9 @@ Requests that meet
        ``EVT_SEC`` and ``EVT_NS`` always return the oldest entry present when
        the read is taken.
    * - A setting write and a recompute of the same domain in progress
-     - The recompute may use the old or the new value, and a second recompute
-       follows with the new value.
+     - The recompute may still load times from the old value, but it keeps
+       no edge for that output. A second recompute follows with the new value
+       and realigns the schedule, as for a write while no recompute runs.
    * - ``anchor_changed`` during a recompute of that domain
      - The results not yet loaded are dropped and the recompute runs again
        with the new anchor.

@@ -249,8 +249,10 @@ module wc_tio
     assign trigger_out[d] = level[d][2:1];
   end
 
-  // Output flags. An output is stale after a rising edge since its domain's
-  // recompute started, and that recompute's result for it is then dropped.
+  // Output flags. An output is stale after a rising edge or a setting write
+  // since its domain's recompute started. That recompute does not commit it,
+  // and an arm after a write keeps no edge, so the recompute that the write
+  // queued realigns the schedule with the new settings.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale      <= '0;
@@ -268,9 +270,9 @@ module wc_tio
         end
         for (int j = 0; j < OUTPUTS; j++) begin
           if (take_valid && take_domain == DOMAIN_W'(d)) stale[d][j] <= 1'b0;
-          if (rise[d][j]) stale[d][j] <= 1'b1;
+          if (rise[d][j] || setting_write[d][j]) stale[d][j] <= 1'b1;
           if (fall[d][j]) advance[d][j] <= 1'b1;
-          if (arm && target[d][j]) begin
+          if (arm && target[d][j] && !stale[d][j]) begin
             edge_valid[d][j] <= 1'b1;
             advance[d][j] <= 1'b0;
           end
@@ -689,6 +691,13 @@ module wc_tio
 
   a_fall_loaded_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (fall_valid & ~busy & run) == '0);
+
+  a_no_stale_edge_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (edge_valid & ~$past(
+      edge_valid
+  ) & $past(
+      stale
+  )) == '0);
 
   a_no_setting_write_while_high :
   assert property (@(posedge clk) disable iff (!rst_n) seq_wr_grant |-> !busy[job_domain][job_out]);
