@@ -321,6 +321,13 @@ ends the level check resumes. Events read back
 must be the expected events in order, and every expected event that is missing
 must be counted in ``EVT_DROPPED``, in counter events and by
 ``IRQ_EVENT_OVERFLOW``. The FIFO itself is also covered by the conservation
-proof on the formal page. The ``tio_saturate`` test drops 65,540 events while
+proof on the formal page. The ``tio_setting_sweep`` test runs one trigger with
+rate 0 and writes its start, and then its period, at every cycle offset from 3
+cycles before a falling edge to 48 cycles past the last ALU request of the
+recompute that the edge starts. Each write puts the first edge of the new
+schedule 3.3 µs after the fall, which leaves room for two recomputes of the
+longest length, and the level is checked in every cycle against the written
+schedule. The
+``tio_saturate`` test drops 65,540 events while
 the selected domain has no clock and reads ``EVT_DROPPED`` as 0xFFFF, with one
 counter event for every drop.

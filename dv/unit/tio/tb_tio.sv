@@ -865,6 +865,201 @@ module tb_tio #(
     end
   endfunction
 
+  // Setting writes swept over the recompute after a falling edge. The sweep
+  // drives trigger 0 of domain 0 alone, with rate 0, and keeps its own model
+  // of the schedule, which changes to the written one at the write.
+  localparam big_t SWEEP_EPS = NS_UNITS / 50;
+  localparam big_t SWEEP_WIDTH = 500;
+  localparam int unsigned RECOMPUTE_CYCLES = 700;
+  // The recompute that a write queues may wait for the one of the fall to end
+  // and takes as long again, 700 cycles at most each, so the new edge comes
+  // 3.3 us (1,485 cycles) after the fall
+  localparam big_t SWEEP_GAP = 3300;
+
+  bit sweep_on = 1'b0;
+  big_t sweep_start;
+  big_t sweep_period;
+  big_t sweep_edge;
+  bit sweep_last_got = 1'b0;
+  bit sweep_last_level = 1'b0;
+  int sweep_rises = 0;
+  int sweep_mismatches = 0;
+  longint unsigned tio_alu_last = 0;
+  longint unsigned write_cycle = 0;
+
+  always @(posedge clk) begin
+    if (alu_req_valid[ALU_CLIENT_TIO] || alu_rsp_valid[ALU_CLIENT_TIO]) tio_alu_last <= cycle;
+    if (ureg_valid && ureg_ready && ureg.write) write_cycle <= cycle;
+  end
+
+  // Domain time of the current cycle in scaled ns, exact at rate 0
+  function automatic big_t sweep_units();
+    return domain_fine(model_anchor[0], now) / FINE;
+  endfunction
+
+  // Whether a cycle's domain time comes within twice the tolerance of ns
+  function automatic bit sweep_near(input big_t ns);
+    big_t rest;
+    rest = ns * NS_UNITS - sweep_units();
+    rest = rest - floor_div(rest, big_t'(INCREMENT)) * big_t'(INCREMENT);
+    return rest < 2 * SWEEP_EPS || big_t'(INCREMENT) - rest < 2 * SWEEP_EPS;
+  endfunction
+
+  // First cycle whose domain time is at or after ns
+  function automatic longint unsigned sweep_cycle_of(input big_t ns);
+    big_t ahead;
+    ahead = ns * NS_UNITS - sweep_units();
+    if (ahead <= 0) return cycle;
+    return cycle + longint'((ahead + big_t'(INCREMENT) - 1) / big_t'(INCREMENT));
+  endfunction
+
+  // Level check of the swept output from its next expected edge on
+  always @(negedge clk) begin
+    if (sweep_on && rst_n) begin
+      big_t domain_now, offset, phase;
+      bit level, near, got;
+      domain_now = sweep_units();
+      offset = domain_now - sweep_edge * NS_UNITS;
+      level = 1'b0;
+      near = offset > -SWEEP_EPS && offset < SWEEP_EPS;
+      if (offset >= 0) begin
+        phase = offset - floor_div(offset, sweep_period * NS_UNITS) * sweep_period * NS_UNITS;
+        level = phase < SWEEP_WIDTH * NS_UNITS;
+        near = near || phase < SWEEP_EPS || sweep_period * NS_UNITS - phase < SWEEP_EPS ||
+            (phase - SWEEP_WIDTH * NS_UNITS < SWEEP_EPS &&
+             SWEEP_WIDTH * NS_UNITS - phase < SWEEP_EPS);
+      end
+      got = trigger_out[0][0];
+      if (got != level && !near) begin
+        if (sweep_mismatches < 10) begin
+          $error("sweep: trigger level %0b, expected %0b at domain %0d ns (next edge %0d)", got,
+                 level, domain_now / NS_UNITS, sweep_edge);
+        end
+        sweep_mismatches++;
+        errors++;
+      end
+      if (got && !sweep_last_got && level && !sweep_last_level && !near) sweep_rises++;
+      sweep_last_got   = got;
+      sweep_last_level = level;
+    end
+  end
+
+  // Writes the start or the period offset cycles after the fall of the next
+  // edge, with a new schedule whose first edge comes SWEEP_GAP after that fall
+  task automatic sweep_write(input bit period_write, input int offset);
+    big_t fall, next_edge, next_start, next_period, index, start_sec;
+    longint unsigned fall_cycle, target_cycle;
+    logic [ 7:0] addr;
+    logic [31:0] value;
+    fall = sweep_edge + SWEEP_WIDTH;
+    fall_cycle = sweep_cycle_of(fall);
+    next_start = sweep_start;
+    next_period = sweep_period;
+    if (!period_write) begin
+      next_edge = fall + SWEEP_GAP;
+      while (sweep_near(next_edge) || sweep_near(next_edge + SWEEP_WIDTH)) next_edge++;
+      next_start = sweep_start + next_edge - sweep_edge;
+      start_sec  = sweep_start / 1_000_000_000;
+      if (next_start / 1_000_000_000 != start_sec) $fatal(1, "sweep start leaves its second");
+      addr  = trig_reg(0, 0, 2);
+      value = 32'(next_start - start_sec * 1_000_000_000);
+    end else begin
+      index = (sweep_edge - sweep_start) / sweep_period;
+      next_period = (fall + SWEEP_GAP - sweep_start + index) / (index + 1);
+      next_edge = sweep_start + (index + 1) * next_period;
+      while (sweep_near(next_edge) || sweep_near(next_edge + SWEEP_WIDTH)) begin
+        next_period++;
+        next_edge = sweep_start + (index + 1) * next_period;
+      end
+      // The edge before the new one must lie before the fall
+      if (sweep_start + index * next_period > sweep_edge || next_period >= 1 << 30) begin
+        $fatal(1, "sweep period %0d does not fit", next_period);
+      end
+      addr  = trig_reg(0, 0, 3);
+      value = 32'(next_period);
+    end
+
+    // Taken in cycle fall_cycle + offset
+    target_cycle = fall_cycle + longint'(offset);
+    if (cycle + 1 > target_cycle) $fatal(1, "sweep write offset %0d is already past", offset);
+    while (cycle + 1 < target_cycle) @(negedge clk);
+    write_reg(addr, value);
+    if (write_cycle != target_cycle) begin
+      $error("sweep write taken in cycle %0d, meant for %0d", write_cycle, target_cycle);
+      errors++;
+    end
+    while (cycle < fall_cycle) @(negedge clk);
+    sweep_start = next_start;
+    sweep_period = next_period;
+    sweep_edge = next_edge;
+    setting[0][1].start = next_start * NS_UNITS;
+    setting[0][1].period = longint'(next_period);
+    disturb(0, 1'b1);
+
+    // Up to the fall of the new edge, so that the next write can come before it
+    fall_cycle = sweep_cycle_of(next_edge + SWEEP_WIDTH);
+    while (cycle + 4 < fall_cycle) @(negedge clk);
+  endtask
+
+  task automatic setting_sweep();
+    big_t now_ns, second;
+    longint unsigned fall_cycle;
+    int last_offset;
+    place_second(0, 995_000_000, 0, 1000);
+    now_ns = domain_ns(0);
+    second = now_ns - now_ns % 1_000_000_000;
+    set_output(0, 1, second + 1000, 11_000, SWEEP_WIDTH);
+    set_enable(0, 3'b010);
+    run_ns(30_000);
+
+    // Checked from the next edge, once the output is low
+    sweep_start  = second + 1000;
+    sweep_period = 11_000;
+    sweep_edge   = sweep_start + ((domain_ns(0) - sweep_start) / 11_000) * 11_000;
+    while (domain_ns(0) < sweep_edge + SWEEP_WIDTH + 1000) @(negedge clk);
+    sweep_edge = sweep_edge + 11_000;
+    sweep_on   = 1'b1;
+
+    // Length of the recompute after a fall, from the unit's ALU requests
+    fall_cycle = sweep_cycle_of(sweep_edge + SWEEP_WIDTH);
+    while (cycle < fall_cycle + RECOMPUTE_CYCLES + 10) @(negedge clk);
+    last_offset = int'(tio_alu_last - fall_cycle) + 48;
+    $display("recompute after a fall: last ALU use %0d cycles after it, sweep to offset %0d",
+             tio_alu_last - fall_cycle, last_offset);
+    if (tio_alu_last < fall_cycle || last_offset > int'(RECOMPUTE_CYCLES)) begin
+      $error("recompute after a fall ends %0d cycles after it", tio_alu_last - fall_cycle);
+      errors++;
+    end
+    sweep_edge = sweep_edge + ((domain_ns(0) - sweep_edge) / 11_000 + 1) * 11_000;
+
+    // A first write aligns the edges off the tolerance of a cycle. The general
+    // level check, which pauses after every write anyway, is off during the
+    // sweep to save simulation time and runs again over the last periods.
+    sweep_write(1'b0, 200);
+    checking = 1'b0;
+    for (int kind = 0; kind < 2; kind++) begin
+      string failed = "";
+      for (int offset = -3; offset <= last_offset; offset++) begin
+        int seen = sweep_mismatches;
+        sweep_write(kind == 1, offset);
+        if (sweep_mismatches != seen) failed = {failed, $sformatf(" %0d", offset)};
+      end
+      if (failed != "") begin
+        $display("sweep: %s writes went wrong at offsets%s", kind == 1 ? "period" : "start",
+                 failed);
+      end
+    end
+    checking = 1'b1;
+    run_ns(GUARD_CYCLES * CLK_PS / 1000 + 3 * longint'(sweep_period));
+    sweep_on = 1'b0;
+    $display("sweep: %0d rising edges on time, %0d level mismatches, last period %0d ns",
+             sweep_rises, sweep_mismatches, sweep_period);
+    if (sweep_rises < 2 * (last_offset + 4) + 3) begin
+      $error("sweep: only %0d rising edges on time", sweep_rises);
+      errors++;
+    end
+  endtask
+
   string test;
 
   initial begin
@@ -1211,6 +1406,9 @@ module tb_tio #(
           errors++;
         end
       end
+
+      // Start and period writes at every cycle of a recompute
+      "setting_sweep": setting_sweep();
 
       default: begin
         $error("unknown test %s", test);
