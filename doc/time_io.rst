@@ -65,7 +65,8 @@ plus ``P`` once its pulse has been output:
 So a servo update, which keeps the domain time continuous, only moves the
 LocalClock time of the next edge. A step forward by less than a period keeps
 the next edge, which is then output at once, late. A step back by less than a
-period does not repeat the last edge. A larger step in either direction
+period that lands after the last edge does not repeat it. One that lands
+before it outputs that edge again. A larger step in either direction
 realigns the schedule to the new domain time. A start more than 2^30 ns ahead
 of ``D(T0)`` is not loaded. The output waits, and a recompute runs again
 100 µs later.
@@ -81,7 +82,7 @@ anchor changes during the pulse. The change applies from the next pulse on.
 Until a recompute has loaded new times, an output keeps its old ones. If an
 edge is output from the old times while a recompute of its domain runs, that
 output's result is dropped and it is recomputed after its pulse, so no edge is
-ever output twice. For the same reason a recompute leaves an output alone when
+ever output twice, except after a step back past it. For the same reason a recompute leaves an output alone when
 its loaded rising edge is due within 63 increments of LocalClock (140 ns), and
 that edge goes out from the old times.
 
@@ -100,7 +101,7 @@ realigned), and all four domains with an event conversion between each take
 under 3,300 cycles. Edges are therefore on time when ``P - W`` is at least
 10 µs and ``W`` at least 100 ns. Under heavy load from higher-priority ALU
 clients, or with shorter settings, edges can come late. They are never output
-twice. A kept edge more than a period in the past is skipped by the
+twice, except after a step back past them. A kept edge more than a period in the past is skipped by the
 realignment rule.
 
 The unit tests measured at most 487 cycles per recompute with the ALU idle, and
