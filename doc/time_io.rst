@@ -82,9 +82,9 @@ anchor changes during the pulse. The change applies from the next pulse on.
 Until a recompute has loaded new times, an output keeps its old ones. If an
 edge is output from the old times while a recompute of its domain runs, that
 output's result is dropped and it is recomputed after its pulse, so no edge is
-ever output twice, except after a step back past it. For the same reason a recompute leaves an output alone when
-its loaded rising edge is due within 63 increments of LocalClock (140 ns), and
-that edge goes out from the old times.
+ever output twice, except after a step back past it. For the same reason a
+recompute leaves an output alone when its loaded rising edge is due within 63
+increments of LocalClock (140 ns), and that edge goes out from the old times.
 
 Accuracy and timing
 ~~~~~~~~~~~~~~~~~~~
@@ -101,8 +101,8 @@ realigned), and all four domains with an event conversion between each take
 under 3,300 cycles. Edges are therefore on time when ``P - W`` is at least
 10 µs and ``W`` at least 100 ns. Under heavy load from higher-priority ALU
 clients, or with shorter settings, edges can come late. They are never output
-twice, except after a step back past them. A kept edge more than a period in the past is skipped by the
-realignment rule.
+twice, except after a step back past them. A kept edge more than a period in
+the past is skipped by the realignment rule.
 
 The unit tests measured at most 487 cycles per recompute with the ALU idle, and
 1,578 cycles with each of the four other channels requesting in 20% of cycles.
