@@ -1,9 +1,10 @@
 // Asynchronous FIFO whose rows are filled in place, a slice at a time.
 // The writer puts slices straight into the open row at the write pointer
 // (and the row after it) and publishes the open row with a commit, so no
-// assembly register is needed in front of the FIFO. Resets, Gray pointers and
-// the read side behave as in wc_afifo; only the binary pointers are derived
-// from the Gray registers to save flops.
+// assembly register is needed in front of the FIFO. A write-side reset clears
+// neither the write pointer nor the rows, which the read side samples. The
+// read side instead sees the write side down and flushes by taking over the
+// synchronized write pointer.
 module wc_afifo_fill
   import wc_gray_pkg::*;
 #(
@@ -36,11 +37,12 @@ module wc_afifo_fill
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [ADDR_W-1:0] addr_t;
 
-  // Joint resets
+  // Resets and link
   // Waiver: the assertions' disable iff samples these resets, which lint
   // takes for a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   logic wr_side_rst_n;
+  logic wr_held_rst_n;
   logic rd_side_rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
@@ -50,6 +52,7 @@ module wc_afifo_fill
       .rd_clk       (rd_clk),
       .rd_rst_n     (rd_rst_n),
       .wr_side_rst_n(wr_side_rst_n),
+      .wr_held_rst_n(wr_held_rst_n),
       .rd_side_rst_n(rd_side_rst_n),
       .wr_peer_up   (wr_peer_up),
       .rd_peer_up   (rd_peer_up)
@@ -79,7 +82,7 @@ module wc_afifo_fill
       .WIDTH(PTR_W)
   ) u_rd_ptr_sync (
       .clk  (wr_clk),
-      .rst_n(wr_side_rst_n),
+      .rst_n(wr_held_rst_n),
       .d    (rd_gray),
       .q    (rd_gray_at_wr)
   );
@@ -90,10 +93,12 @@ module wc_afifo_fill
   assign wr_addr = wr_bin[ADDR_W-1:0];
   assign wr_addr_next = wr_addr + 1'b1;
 
-  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
-    if (!wr_side_rst_n) begin
+  // A commit in the edge that meets the write-side reset is dropped, because
+  // wr_free falls with the reset
+  always_ff @(posedge wr_clk or negedge wr_held_rst_n) begin
+    if (!wr_held_rst_n) begin
       wr_gray <= '0;
-    end else if (wr_commit) begin
+    end else if (wr_commit && wr_free) begin
       wr_gray <= PTR_W'(to_gray(GRAY_MAX_W'(wr_bin_next)));
     end
   end
@@ -138,9 +143,12 @@ module wc_afifo_fill
   assign rd_data = mem[rd_bin[ADDR_W-1:0]];
   assign pop = rd_valid & rd_ready;
 
+  // Flush while the write side is down
   always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
     if (!rd_side_rst_n) begin
       rd_gray <= '0;
+    end else if (!rd_peer_up) begin
+      rd_gray <= wr_gray_at_rd;
     end else if (pop) begin
       rd_gray <= PTR_W'(to_gray(GRAY_MAX_W'(rd_bin_next)));
     end
@@ -158,22 +166,28 @@ module wc_afifo_fill
   // alone does not disable them.
   logic wr_check;
   logic rd_check;
-  assign wr_check = wr_side_rst_n && wr_rst_n && rd_rst_n;
-  assign rd_check = rd_side_rst_n && wr_rst_n && rd_rst_n;
+  assign wr_check = wr_side_rst_n && wr_held_rst_n && wr_rst_n && rd_rst_n;
+  assign rd_check = rd_side_rst_n && rd_rst_n;
 
   // Previous pointers kept by hand, as $past is not sampled while disabled.
   // They are reset with their pointers, so the two agree after any reset.
   ptr_t wr_gray_before;
   ptr_t rd_gray_before;
+  logic rd_up_before;
 
-  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
-    if (!wr_side_rst_n) wr_gray_before <= '0;
+  always_ff @(posedge wr_clk or negedge wr_held_rst_n) begin
+    if (!wr_held_rst_n) wr_gray_before <= '0;
     else wr_gray_before <= wr_gray;
   end
 
   always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
-    if (!rd_side_rst_n) rd_gray_before <= '0;
-    else rd_gray_before <= rd_gray;
+    if (!rd_side_rst_n) begin
+      rd_gray_before <= '0;
+      rd_up_before   <= 1'b0;
+    end else begin
+      rd_gray_before <= rd_gray;
+      rd_up_before   <= rd_peer_up;
+    end
   end
 
   a_occupancy :
@@ -189,7 +203,7 @@ module wc_afifo_fill
       wr_gray ^ wr_gray_before
   ) <= 1);
   a_rd_gray_step :
-  assert property (@(posedge rd_clk) disable iff (!rd_check) $countones(
+  assert property (@(posedge rd_clk) disable iff (!rd_check) rd_up_before |-> $countones(
       rd_gray ^ rd_gray_before
   ) <= 1);
   a_no_write_peer_down :
@@ -198,9 +212,11 @@ module wc_afifo_fill
   assert property (@(posedge rd_clk) !rd_peer_up |-> !rd_valid);
   a_rd_hold :
   assert property (@(posedge rd_clk) disable iff (!rd_check)
-      rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_valid && !rd_ready |=> !rd_peer_up || rd_valid && $stable(
       rd_data
   ));
+  a_flushed_when_up :
+  assert property (@(posedge rd_clk) disable iff (!rd_check) $rose(rd_peer_up) |-> empty);
 `endif
 
 endmodule

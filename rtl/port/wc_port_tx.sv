@@ -119,17 +119,23 @@ module wc_port_tx
     end
   end
 
+  // The handshake runs over the report FIFO's reset link, so a load and the
+  // reports of this half see the same up and down
+  logic fifo_up;
+
   wc_hs_reg #(
       .T      (slot_cmd_t),
       .DST_REG(1'b0)
   ) u_slot_handshake (
       .src_clk  (clk),
       .src_rst_n(rst_n),
+      .src_up   (tx_up),
       .src_valid(command_active),
       .src_data (command),
       .src_ready(command_ready),
       .dst_clk  (tx_clk),
       .dst_rst_n(tx_rst_n),
+      .dst_up   (fifo_up),
       .dst_valid(load_valid),
       .dst_data (load)
   );
@@ -141,6 +147,7 @@ module wc_port_tx
   logic       fallback_toggle;
   logic [1:0] toggles_at_core;
   logic       release_seen;
+  logic       fallback_after;
   logic       fallback_seen;
   logic       released;
 
@@ -153,8 +160,12 @@ module wc_port_tx
       .q    (toggles_at_core)
   );
 
+  // A transmit-half reset clears the fallback toggle and the up level
+  // together, and the two synchronizers may resolve a cycle apart. The toggle
+  // is therefore compared one cycle later, after tx_up has fallen, so a reset
+  // is never counted as a fallback.
   assign released = toggles_at_core[1] != release_seen;
-  assign fallback_count_pulse = tx_up && toggles_at_core[0] != fallback_seen;
+  assign fallback_count_pulse = tx_up && fallback_after != fallback_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,10 +174,12 @@ module wc_port_tx
       clear_pending  <= 1'b0;
       slot_busy      <= 1'b0;
       release_seen   <= 1'b0;
+      fallback_after <= 1'b0;
       fallback_seen  <= 1'b0;
     end else begin
-      release_seen  <= toggles_at_core[1];
-      fallback_seen <= toggles_at_core[0];
+      release_seen   <= toggles_at_core[1];
+      fallback_after <= toggles_at_core[0];
+      fallback_seen  <= fallback_after;
 
       // Nothing is kept for a transmit half that is down: its slot is gone
       if (!tx_up) begin
@@ -201,7 +214,6 @@ module wc_port_tx
   end
 
   // Slot in the transmit clock
-  logic    fifo_up;
   logic    slot_loaded;
   logic    slot_exact;
   logic [7:0] slot_domain_number;

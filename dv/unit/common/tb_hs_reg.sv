@@ -26,6 +26,25 @@ module tb_hs_reg_env #(
     forever #((DST_PS / 2) & ~1) dst_clk = ~dst_clk;
   end
 
+  // Reset link, with the destination as its write side
+  logic src_up;
+  logic dst_up;
+  logic link_dst_rst_n;
+  logic link_dst_held_rst_n;
+  logic link_src_rst_n;
+
+  wc_afifo_reset u_link (
+      .wr_clk       (dst_clk),
+      .wr_rst_n     (dst_rst_n),
+      .rd_clk       (src_clk),
+      .rd_rst_n     (src_rst_n),
+      .wr_side_rst_n(link_dst_rst_n),
+      .wr_held_rst_n(link_dst_held_rst_n),
+      .rd_side_rst_n(link_src_rst_n),
+      .wr_peer_up   (dst_up),
+      .rd_peer_up   (src_up)
+  );
+
   // DUT
   logic        src_valid = 1'b0;
   logic [31:0] src_data = '0;
@@ -39,11 +58,13 @@ module tb_hs_reg_env #(
   ) dut (
       .src_clk  (src_clk),
       .src_rst_n(src_rst_n),
+      .src_up   (src_up),
       .src_valid(src_valid),
       .src_data (src_data),
       .src_ready(src_ready),
       .dst_clk  (dst_clk),
       .dst_rst_n(dst_rst_n),
+      .dst_up   (dst_up),
       .dst_valid(dst_valid),
       .dst_data (dst_data)
   );
@@ -58,6 +79,8 @@ module tb_hs_reg_env #(
   int unsigned repeats = 0;
   int unsigned valid_percent = 50;
   bit eager = 1'b0;
+  int unsigned dst_resets = 0;
+  int unsigned resets_in_transfer = 0;
 
   // Checked from the first release on. Before that, a synchronizer that
   // starts in reset from a random state sees no reset edge and only clears
@@ -67,8 +90,8 @@ module tb_hs_reg_env #(
   assign in_reset = started && (!src_rst_n || !dst_rst_n);
 
   always @(posedge src_clk) begin
-    if (in_reset && src_ready) begin
-      $error("src_ready while a side is in reset");
+    if (started && !src_rst_n && src_ready) begin
+      $error("src_ready while the source is in reset");
       errors++;
     end
     if (src_valid && src_ready) begin
@@ -121,6 +144,19 @@ module tb_hs_reg_env #(
     end
   end
 
+  // Source-side outputs change only in the time step of a source clock edge,
+  // except while the source itself is in reset
+  longint unsigned src_edge_time = 0;
+
+  always @(posedge src_clk) src_edge_time = $time;
+
+  always @(src_ready or src_up) begin
+    if (started && src_rst_n && $time != src_edge_time) begin
+      $error("src_ready %b or src_up %b changed between source clock edges", src_ready, src_up);
+      errors++;
+    end
+  end
+
   // After a reset ends the source offers at once, and the value must cross
   // within the synchronizer delays.
   task automatic first_access();
@@ -161,6 +197,25 @@ module tb_hs_reg_env #(
     first_access();
   endtask
 
+  // Destination reset at a random point of the source clock cycle, often
+  // shorter than a destination clock cycle
+  longint unsigned dst_edge_time = 0;
+
+  always @(posedge dst_clk) dst_edge_time = $time;
+
+  // The delivery check runs 1 ps after a destination edge, so the reset
+  // keeps out of that time step
+  task automatic dst_reset_at_random_phase();
+    #(2 * $urandom_range(0, SRC_PS / 2) + 1);
+    if ($time == dst_edge_time + 1) #2;
+    if (src_valid) resets_in_transfer++;
+    dst_rst_n = 1'b0;
+    repeat_allowed = 1'b1;
+    #(2 * $urandom_range(1, $urandom_range(0, 1) ? DST_PS / 2 : 3 * DST_PS));
+    dst_rst_n = 1'b1;
+    if ($urandom_range(0, 1)) first_access();
+  endtask
+
   initial begin
     errors = 0;
     done   = 1'b0;
@@ -174,6 +229,18 @@ module tb_hs_reg_env #(
     src_rst_n = 1'b1;
     dst_rst_n = 1'b1;
     first_access();
+
+    if ($value$plusargs("dst_resets=%d", dst_resets)) begin
+      for (int round = 0; round < dst_resets; round++) begin
+        valid_percent = $urandom_range(50, 100);
+        repeat ($urandom_range(2, 40)) @(posedge src_clk);
+        dst_reset_at_random_phase();
+      end
+      if (resets_in_transfer < dst_resets / 4) begin
+        $error("only %0d of %0d destination resets met a transfer", resets_in_transfer, dst_resets);
+        errors++;
+      end
+    end
 
     for (int round = 0; round < ROUNDS; round++) begin
       valid_percent = $urandom_range(10, 100);
@@ -196,6 +263,9 @@ module tb_hs_reg_env #(
     end
     $display("source %0d ps, destination %0d ps: %0d transfers, %0d repeated after a reset",
              SRC_PS, DST_PS, acknowledged, repeats);
+    if (dst_resets != 0) begin
+      $display("%0d destination resets, %0d met a transfer", dst_resets, resets_in_transfer);
+    end
     done = 1'b1;
   end
 
