@@ -73,7 +73,9 @@ module tb_afifo_env #(
   );
 
   // Scoreboard: every accepted word is expected once, in order, unless a
-  // reset flushes it first
+  // reset flushes it first. A read-side reset flushes at once. After a
+  // write-side reset the read side may still take words until it sees the
+  // write side down, and the rest are flushed then.
   word_t expected[$];
   longint unsigned accepted = 0;
   longint unsigned delivered = 0;
@@ -85,6 +87,10 @@ module tb_afifo_env #(
   bit eager = 1'b0;
   int unsigned valid_percent = 70;
   int unsigned ready_percent = 70;
+  int unsigned port_resets = 0;
+  int unsigned resets_mid_word = 0;
+  int unsigned words_after_reset = 0;
+  bit write_reset_seen = 1'b0;
 
   // Checked from the first release on. Before that, a synchronizer that
   // starts in reset from a random state sees no reset edge and only clears
@@ -177,10 +183,16 @@ module tb_afifo_env #(
 
   // Reader
   always @(posedge rd_clk) begin
-    if (in_reset && rd_valid) begin
-      $error("read side valid while a side is in reset");
+    if (started && !rd_rst_n && rd_valid) begin
+      $error("read side valid while it is in reset");
       errors++;
     end
+    if (!rd_peer_up) begin
+      flushed += expected.size();
+      expected.delete();
+      write_reset_seen = 1'b0;
+    end
+    if (write_reset_seen && rd_valid && rd_ready) words_after_reset++;
     if (rd_valid && rd_ready) begin
       if (expected.size() == 0) begin
         $error("word %h read, none expected", rd_data);
@@ -202,7 +214,27 @@ module tb_afifo_env #(
     rd_ready = eager || $urandom_range(0, 99) < ready_percent;
   end
 
-  // A reset flushes everything accepted and not yet read
+  // Read-side outputs change only in the time step of a read clock edge,
+  // except while the read side itself is in reset
+  longint unsigned rd_edge_time = 0;
+
+  always @(posedge rd_clk) rd_edge_time = $time;
+
+  always @(rd_valid or rd_peer_up) begin
+    if (started && rd_rst_n && $time != rd_edge_time) begin
+      $error("rd_valid %b or rd_peer_up %b changed between read clock edges", rd_valid, rd_peer_up);
+      errors++;
+    end
+  end
+
+  always @(rd_data) begin
+    if (started && rd_rst_n && rd_valid && $time != rd_edge_time) begin
+      $error("rd_data changed between read clock edges while valid");
+      errors++;
+    end
+  end
+
+  // A read-side reset flushes everything accepted and not yet read
   task automatic flush();
     flushed += expected.size();
     expected.delete();
@@ -232,7 +264,6 @@ module tb_afifo_env #(
       @(negedge wr_clk);
       #1;
       wr_rst_n = 1'b0;
-      flush();
       repeat ($urandom_range(1, 20)) @(negedge wr_clk);
       eager = 1'b1;
       #1;
@@ -248,6 +279,35 @@ module tb_afifo_env #(
       rd_rst_n = 1'b1;
     end
     first_access();
+  endtask
+
+  // Write-side reset at a random point of the read clock cycle, often shorter
+  // than a write clock cycle. The read side must see the write side down
+  // within three read clock edges.
+  task automatic port_reset_at_random_phase();
+    #(2 * $urandom_range(0, rd_ps / 2) + 1);
+    if (rd_valid) resets_mid_word++;
+    wr_rst_n = 1'b0;
+    write_reset_seen = 1'b1;
+    fork
+      begin
+        #(2 * $urandom_range(1, $urandom_range(0, 1) ? wr_ps / 2 : 3 * wr_ps));
+        wr_rst_n = 1'b1;
+      end
+      begin
+        repeat (3) begin
+          @(posedge rd_clk);
+          if (!rd_peer_up) break;
+        end
+        #0;
+        if (rd_peer_up) begin
+          $error("write side in reset not seen down within three read clock edges");
+          errors++;
+        end
+      end
+    join
+    wait (wr_rst_n);
+    if ($urandom_range(0, 1)) first_access();
   endtask
 
   // Rounds are timed by the slower clock, so a slow reader still sees enough
@@ -272,6 +332,23 @@ module tb_afifo_env #(
     wr_rst_n = 1'b1;
     rd_rst_n = 1'b1;
     first_access();
+
+    if ($value$plusargs("port_resets=%d", port_resets)) begin
+      for (int round = 0; round < port_resets; round++) begin
+        valid_percent = $urandom_range(40, 100);
+        ready_percent = $urandom_range(20, 100);
+        slow_cycles($urandom_range(5, 60));
+        port_reset_at_random_phase();
+      end
+      if (resets_mid_word < port_resets / 8) begin
+        $error("only %0d of %0d write-side resets met a valid word", resets_mid_word, port_resets);
+        errors++;
+      end
+      if (words_after_reset == 0) begin
+        $error("no word was taken between a write-side reset and its flush");
+        errors++;
+      end
+    end
 
     for (int round = 0; round < ROUNDS; round++) begin
       // Traffic with a different balance each round, and a stalled reader
@@ -312,6 +389,10 @@ module tb_afifo_env #(
     $display(
         "depth %0d: %0d accepted, %0d read, %0d flushed by resets, full %0d cycles, %0d rows begun early",
         DEPTH, accepted, delivered, flushed, full_seen, early_rows);
+    if (port_resets != 0) begin
+      $display("%0d write-side resets, %0d met a valid word, %0d words taken before a flush",
+               port_resets, resets_mid_word, words_after_reset);
+    end
     done = 1'b1;
   end
 

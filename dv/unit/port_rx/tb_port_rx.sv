@@ -88,6 +88,27 @@ module tb_port_rx #(
 
   int errors = 0;
 
+  // Core-side outputs change only in the time step of a clk edge, except
+  // while the core itself is in reset. A receive reset lands at any point of
+  // the clk cycle.
+  longint clk_edge_time = -1;
+
+  always @(posedge clk) clk_edge_time = $time;
+
+  always @(word_valid or rx_up) begin
+    if ($time > 100 && rst_n && $time != clk_edge_time) begin
+      $error("word_valid %b or rx_up %b changed between clk edges", word_valid, rx_up);
+      errors++;
+    end
+  end
+
+  always @(word) begin
+    if ($time > 100 && rst_n && word_valid && $time != clk_edge_time) begin
+      $error("word changed between clk edges while valid");
+      errors++;
+    end
+  end
+
   // Reference CRC, table driven
   logic [31:0] crc_table[256];
 

@@ -120,6 +120,29 @@ module tb_port_tx #(
 
   int errors = 0;
 
+  // Core-side outputs change only in the time step of a clk edge, except
+  // while the core itself is in reset. A transmit reset lands at any point of
+  // the clk cycle.
+  longint clk_edge_time = -1;
+
+  always @(posedge clk) clk_edge_time = $time;
+
+  always @(stamp_valid or slot_ready or slot_busy or tx_up or fallback_count_pulse) begin
+    if ($time > 100 && rst_n && $time != clk_edge_time) begin
+      $error(
+          "core-side output changed between clk edges (stamp_valid %b, slot_ready %b, slot_busy %b, tx_up %b, fallback %b)",
+          stamp_valid, slot_ready, slot_busy, tx_up, fallback_count_pulse);
+      errors++;
+    end
+  end
+
+  always @(stamp) begin
+    if ($time > 100 && rst_n && stamp_valid && $time != clk_edge_time) begin
+      $error("stamp changed between clk edges while valid");
+      errors++;
+    end
+  end
+
   // Independent CRC-32, bit by bit, reflected polynomial, on a plain register
   function automatic logic [31:0] crc_step(input logic [31:0] crc, input byte unsigned data);
     for (int i = 0; i < 8; i++) begin
