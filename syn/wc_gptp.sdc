@@ -4,6 +4,8 @@ set gmii_period 8000
 set xgmii_period 6400
 set num_gmii 8
 set num_xgmii 2
+# Part of a core period kept for the setup window of a synchronizer's first flop
+set sync_setup 100
 
 # Port names of bit b of a flattened per-port vector
 proc port_bits {name index width} {
@@ -135,18 +137,28 @@ for {set p 0} {$p < $num_gmii + $num_xgmii} {incr p} {
     # FIFO write pointer, port half to core
     crossing $period -to [get_pins $prefix/u_fifo/u_wr_ptr_sync/meta*/D]
 
-    # FIFO rows are read by the core without a register in between, so they
-    # must settle before the write pointer that publishes them. The rows'
-    # own hold paths, in the port half's clock, stay checked.
-    set_max_delay -ignore_clock_latency $period -from [get_cells $prefix/u_fifo/mem*]
+    # FIFO rows are read by the core without a register in between. The last
+    # slice of a row is written at the port edge that moves the write pointer.
+    # A pointer with a short path can be caught by the synchronizer's first
+    # flop at the next core edge, and the core's flop takes the row two core
+    # edges after that, so a row path gets two core periods less that flop's
+    # setup window. The rows' own hold paths, in the port half's clock, stay
+    # checked.
+    set_max_delay -ignore_clock_latency [expr {2 * $core_period - $sync_setup}] \
+      -from [get_cells $prefix/u_fifo/mem*]
     set_false_path -hold -from [get_cells $prefix/u_fifo/mem*] -to [get_clocks clk]
 
-    # Joint reset: asserted asynchronously, released by each side's own
-    # synchronizer, so no recovery check applies across the domains
-    set_false_path -through [get_nets $prefix/u_fifo/u_reset/both_rst_n]
+    # Reset crossing, port half to core. The port half's reset clears only its
+    # own "up" level, which reaches the core through this synchronizer, so it
+    # is limited like the write pointer beside it.
+    crossing $period -to [get_pins $prefix/u_fifo/u_reset/u_rd_peer_sync/meta*/D]
 
-    # Out-of-reset level of the other side, a static level through two flops
-    set_false_path -to [get_pins $prefix/u_fifo/u_reset/u_*_peer_sync/meta*/D]
+    # The core's echo of that level, core to port half
+    crossing $core_period -to [get_pins $prefix/u_fifo/u_reset/u_wr_peer_sync/meta*/D]
+
+    # Core reset into the port half: asserted asynchronously and released by
+    # the port half's own synchronizer, so no recovery check applies
+    set_false_path -from [get_clocks clk] -to [get_cells $prefix/u_fifo/u_reset/u_wr_held_rst_sync/*]
   }
 
   # One-step slot release and fallback toggles, transmit half to core
@@ -171,6 +183,6 @@ for {set p 0} {$p < $num_gmii + $num_xgmii} {incr p} {
   foreach sync {u_request_sync u_ack_sync} {
     crossing $core_period -to [get_pins $handshake/$sync/meta*/D]
   }
-  set_false_path -through [get_nets $handshake/both_rst_n]
+  set_false_path -from [get_clocks clk] -to [get_cells $handshake/u_dst_held_rst_sync/*]
   crossing $period -from [get_clocks clk] -to [get_pins "g_port\[$p\].u_tx/u_slot/*/D"]
 }

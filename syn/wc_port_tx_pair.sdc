@@ -3,6 +3,7 @@
 set core_period 2222
 set gmii_period 8000
 set xgmii_period 6400
+set sync_setup 100
 
 create_clock -name clk -period $core_period [get_ports clk]
 create_clock -name gmii_tx_clk -period $gmii_period [get_ports gmii_tx_clk]
@@ -35,9 +36,10 @@ foreach {shim period} [list u_gmii $gmii_period u_xgmii $xgmii_period] {
     -to [get_pins $shim/u_count_sync/meta*/D]
   set_max_delay -ignore_clock_latency $core_period -to [get_pins $shim/u_fifo/u_rd_ptr_sync/meta*/D]
   set_max_delay -ignore_clock_latency $period -to [get_pins $shim/u_fifo/u_wr_ptr_sync/meta*/D]
-  set_max_delay -ignore_clock_latency $period -from [get_cells $shim/u_fifo/mem*]
-  set_false_path -through [get_nets $shim/u_fifo/u_reset/both_rst_n]
-  set_false_path -to [get_pins $shim/u_fifo/u_reset/u_*_peer_sync/meta*/D]
+  set_max_delay -ignore_clock_latency [expr {2 * $core_period - $sync_setup}] -from [get_cells $shim/u_fifo/mem*]
+  set_max_delay -ignore_clock_latency $period -to [get_pins $shim/u_fifo/u_reset/u_rd_peer_sync/meta*/D]
+  set_max_delay -ignore_clock_latency $core_period -to [get_pins $shim/u_fifo/u_reset/u_wr_peer_sync/meta*/D]
+  set_false_path -from [get_clocks clk] -to [get_cells $shim/u_fifo/u_reset/u_wr_held_rst_sync/*]
   set_max_delay -ignore_clock_latency $period -to [get_pins $shim/u_toggle_sync/meta*/D]
 }
 
@@ -51,6 +53,6 @@ set_max_delay -ignore_clock_latency $core_period -from [get_cells {u_gmii/comman
 foreach sync [get_cells -hierarchical -quiet {u_request_sync u_ack_sync}] {
   set_max_delay -ignore_clock_latency $core_period -to [get_pins "[get_full_name $sync]/meta*/D"]
 }
-foreach joint [get_nets -hierarchical -quiet both_rst_n] {
-  set_false_path -through $joint
+foreach held [get_cells -hierarchical -quiet u_dst_held_rst_sync] {
+  set_false_path -from [get_clocks clk] -to [get_cells "[get_full_name $held]/*"]
 }
