@@ -145,15 +145,36 @@ Both cases only happen while the FIFO is already backed up.
 Resets
 ~~~~~~
 
-Either reset (``rx_rst_n`` or the core ``rst_n``) clears both sides of the
-FIFO at once. Words in the FIFO are lost, and a frame in progress is dropped
-with no trailer. ``word_valid`` and ``rx_up`` fall in the core domain as soon
-as either reset asserts. The FIFO accepts nothing until both sides are out of
-reset and each has seen the other. A frame is only started when the FIFO is
-up at its SFD (GMII) or at its first destination address byte (XGMII), so a
-frame that begins earlier is dropped whole. This is what keeps a frame with a
-timestamp from a synchronizer still filling, or with a missing header, from
-ever reaching the core.
+Either reset flushes the FIFO, and a frame in progress is dropped with no
+trailer, but the two resets reach the FIFO in different ways. The core reset
+clears both sides at once. It is asserted asynchronously into the receive
+clock and released there by a synchronizer of its own. A receive-half reset
+stays in the receive clock. It clears the half's "up" level and nothing that
+the core samples, so the write pointer and the rows keep their values. The
+core sees the level through a two-flop synchronizer, drops ``rx_up`` and
+``word_valid`` together at a ``clk`` edge, and flushes by taking over the
+synchronized write pointer for as long as the level is low. Words that the
+core took before then were written and come in order, and the rest are lost.
+Every core-side output of the FIFO (``word_valid``, ``word``, ``rx_up``)
+therefore changes only at a ``clk`` edge.
+
+We chose this over a synchronous reset of the core side because a Gray pointer
+that is cleared changes several bits at once, and the core's pointer
+synchronizer could catch it half cleared before the down level arrives. Note
+that a receive clock may stop while its half is in reset (a PHY without
+link). The core still sees the half go down, because the level was cleared
+asynchronously and needs no receive clock to cross.
+
+The half comes back in four steps. The core echoes the level it sees, and the
+half raises its level only after it has seen the echo low, so the core always
+sees a reset, even one shorter than a receive clock cycle, before it sees the
+half up again. The core stops flushing when it sees the level high, and the
+front end may write once the echo is high again. The FIFO therefore accepts
+nothing until both sides are out of reset and each has seen the other. A frame
+is only started when the FIFO is up at its SFD (GMII) or at its first
+destination address byte (XGMII), so a frame that begins earlier is dropped
+whole. This is what keeps a frame with a timestamp from a synchronizer still
+filling, or with a missing header, from ever reaching the core.
 
 .. list-table::
    :header-rows: 1
@@ -162,17 +183,21 @@ ever reaching the core.
    * - Reset
      - Effect on the receive half
    * - Receive half alone
-     - Front end, count synchronizer and FIFO are cleared, and ``rx_up`` falls,
-       which the core takes as link down. Frames are accepted again once the
-       FIFO is up, six receive clock edges after ``rx_rst_n`` is released (two
-       each for the local reset synchronizer, the FIFO's own reset
-       synchronizer and the peer synchronizer).
+     - Front end and count synchronizer are cleared, and ``rx_up`` falls at
+       the second or third ``clk`` edge after ``rx_rst_n`` asserts, which the
+       core takes as link down. The half raises its level at the fifth
+       receive clock edge after ``rx_rst_n`` is released (two each for the
+       local reset synchronizer and the FIFO's own reset synchronizer, one for
+       the level), or later if the echo has not yet fallen. The core sees it
+       two to three ``clk`` cycles later, and frames are accepted two receive
+       clock edges after that.
    * - Core alone
      - The FIFO is flushed and the front end sees it down, so every frame is
        dropped while the core is in reset. The front end itself keeps running.
-       Frames are accepted again about four receive clock edges after
-       ``rst_n`` is released (two for the FIFO's write-side reset synchronizer,
-       two for the peer synchronizer).
+       Frames are accepted again about four ``clk`` edges and two receive
+       clock edges after ``rst_n`` is released (two ``clk`` edges each for the
+       FIFO's core-side reset synchronizer and its synchronizer of the half's
+       level, two receive clock edges for the echo).
    * - Transmit half
      - No effect on the receive half.
 
@@ -402,6 +427,12 @@ been compared, so the slot is not freed for the next load under it.
 
 Slot crossing
 ~~~~~~~~~~~~~
+
+The slot handshake runs over the report FIFO's reset link, so loads and
+reports see the transmit half go down and come up together. While ``tx_up`` is
+low the core drops a load in flight and takes over the acknowledge, and the
+shim takes no load until the link is up again. A transmit-half reset therefore
+reaches the core side of the handshake only through ``tx_up``.
 
 The request and acknowledge toggles of the slot handshake each pass a
 two-flop synchronizer, and the constraints give them one core period. The
