@@ -11,8 +11,8 @@ module tb_fv_slots;
   localparam int unsigned CYCLES = 200_000;
 
   logic                               clk = 1'b0;
-  logic                               rst_n = 1'b0;
-  logic                               tx_rst_n = 1'b0;
+  logic                               rst_n = 1'b1;
+  logic                               tx_rst_n = 1'b1;
   logic       [      NP-1:0]          one_step_enable;
   logic       [      NP-1:0]          port_up;
   wc_role_vec_t                       port_role;
@@ -296,6 +296,13 @@ module tb_fv_slots;
           inserted++;
       end
     end
+  end
+
+  // Resets assert after time zero, so every reset input sees its edge
+  initial begin
+    #1;
+    rst_n = 1'b0;
+    tx_rst_n = 1'b0;
   end
 
   initial begin
