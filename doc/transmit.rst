@@ -794,8 +794,11 @@ Follow_Up guard
 ~~~~~~~~~~~~~~~
 
 A matched report of a Sync with ``two_step`` set records the Sync's
-sequenceId and the port's epoch as the guard of that port and domain. When a
-Follow_Up is built, its body ``sequence_id`` must equal the guard, taken in the
+sequenceId and the port's epoch as the guard of that port and domain, and the
+guard it replaces is kept as the previous guard. The guard thus names the last
+two Syncs of the port and domain that left two-step, because ``wc_sync`` may
+still relay the Follow_Up of the one before the last. When a Follow_Up is
+built, its body ``sequence_id`` must equal one of the two guards, taken in the
 same epoch. Otherwise the Follow_Up is refused: its slot and record are freed,
 nothing is sent, a discard with reason ``RSN_NO_RECORD`` and messageType
 Follow_Up is counted and ``irq_set[IRQ_FUP_REFUSED]`` is raised. The guard is
@@ -940,6 +943,9 @@ words sit at 224 + d. Fields not listed are zero.
    * - port-domain 0
      - 95:88
      - log sync interval (copy for the header)
+   * - port-domain 0
+     - 111:96, 112, 115:113
+     - previous guard sequenceId, valid and epoch
    * - port-domain 1
      - 191:0, 207:192
      - Follow_Up request body, ref_id
@@ -981,6 +987,9 @@ words sit at 224 + d. Fields not listed are zero.
    * - Sync ref_id (228 + d)
      - 207:192
      - ref_id of the newest Sync request of domain d
+   * - 232 to 239
+     - all
+     - owned by ``wc_sync`` (Sync relay terms)
 
 The arbiter grants one access a cycle, in this order: the write of a
 read-modify-write (always the cycle after its read), the builder in mid-frame,

@@ -90,6 +90,8 @@ module fv_guard
   logic                   guard_seen;
   logic                   guard_valid;
   logic [           15:0] guard_sequence;
+  logic                   guard_prev_valid;
+  logic [           15:0] guard_prev_sequence;
   logic                   sequence_seen;
   logic [           15:0] frame_sequence;
   logic [ CTX_ADDR_W-1:0] guard_addr;
@@ -105,6 +107,8 @@ module fv_guard
       guard_seen     <= 1'b0;
       guard_valid    <= 1'b0;
       guard_sequence <= '0;
+      guard_prev_valid <= 1'b0;
+      guard_prev_sequence <= '0;
       sequence_seen  <= 1'b0;
       frame_sequence <= '0;
     end else begin
@@ -122,6 +126,9 @@ module fv_guard
         guard_valid    <= ram_rdata[PD_GUARD_VALID] &&
             ram_rdata[PD_GUARD_EPOCH+:SERIAL_W] == epoch[frame.port];
         guard_sequence <= ram_rdata[PD_GUARD_SEQ+:16];
+        guard_prev_valid <= ram_rdata[PD_GUARD_PREV_VALID] &&
+            ram_rdata[PD_GUARD_PREV_EPOCH+:SERIAL_W] == epoch[frame.port];
+        guard_prev_sequence <= ram_rdata[PD_GUARD_PREV_SEQ+:16];
       end
 
       // sequenceId, frame bytes 44 and 45, in the odd bank
@@ -172,9 +179,10 @@ module fv_guard
   p_fup_guard_read :
   assert property (@(posedge clk) !rst_n || !fup_commit || (guard_seen || guard_read));
   p_fup_guard_valid :
-  assert property (@(posedge clk) !rst_n || !fup_commit || guard_valid);
+  assert property (@(posedge clk) !rst_n || !fup_commit || guard_valid || guard_prev_valid);
   p_fup_guard_sequence :
   assert property (@(posedge clk) !rst_n || !fup_commit ||
-      (sequence_seen && frame_sequence == guard_sequence));
+      (sequence_seen && ((guard_valid && frame_sequence == guard_sequence) ||
+                         (guard_prev_valid && frame_sequence == guard_prev_sequence))));
 
 endmodule

@@ -26,6 +26,9 @@ module fv_guard_sva
   logic guard_seen;
   logic guard_ok;
   logic [15:0] guard_sequence;
+  logic guard_prev_ok;
+  logic [15:0] guard_prev_sequence;
+  logic sequence_seen;
   logic [15:0] frame_sequence;
   logic guard_step;
 
@@ -42,6 +45,9 @@ module fv_guard_sva
       guard_seen <= 1'b0;
       guard_ok <= 1'b0;
       guard_sequence <= '0;
+      guard_prev_ok <= 1'b0;
+      guard_prev_sequence <= '0;
+      sequence_seen <= 1'b0;
       frame_sequence <= '0;
     end else begin
       guard_pending <= guard_step;
@@ -49,15 +55,20 @@ module fv_guard_sva
         frame <= job;
         guard_seen <= 1'b0;
         guard_ok <= 1'b0;
-        frame_sequence <= ~guard_sequence;
+        guard_prev_ok <= 1'b0;
+        sequence_seen <= 1'b0;
       end
       if (guard_pending) begin
         guard_seen <= 1'b1;
         guard_ok <= ram_rdata[PD_GUARD_VALID] &&
             ram_rdata[PD_GUARD_EPOCH+:SERIAL_W] == epoch[frame.port];
         guard_sequence <= ram_rdata[PD_GUARD_SEQ+:16];
+        guard_prev_ok <= ram_rdata[PD_GUARD_PREV_VALID] &&
+            ram_rdata[PD_GUARD_PREV_EPOCH+:SERIAL_W] == epoch[frame.port];
+        guard_prev_sequence <= ram_rdata[PD_GUARD_PREV_SEQ+:16];
       end
       if (bank_we[1] && bank_waddr[1] == slot_base(frame.port, frame.slot) + BANK_ADDR_W'(2)) begin
+        sequence_seen <= 1'b1;
         frame_sequence <= {bank_wdata[1][39:32], bank_wdata[1][47:40]};
       end
     end
@@ -66,12 +77,14 @@ module fv_guard_sva
   // A Follow_Up is committed only on a valid guard of the port's epoch,
   s_fup_guard_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid && frame.kind == TXK_FOLLOW_UP |-> guard_ok);
+      commit_valid && frame.kind == TXK_FOLLOW_UP |-> guard_ok || guard_prev_ok);
 
-  // and carries the guard's sequenceId
+  // and carries the sequenceId of a valid guard entry
   s_fup_guard_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid && frame.kind == TXK_FOLLOW_UP |-> frame_sequence == guard_sequence);
+      commit_valid && frame.kind == TXK_FOLLOW_UP |-> sequence_seen &&
+      ((guard_ok && frame_sequence == guard_sequence) ||
+       (guard_prev_ok && frame_sequence == guard_prev_sequence)));
 
   // The guard word of the frame's own port and domain was read in this build
   s_fup_guard_read :

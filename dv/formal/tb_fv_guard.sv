@@ -81,6 +81,10 @@ module tb_fv_guard;
       ram_rdata[PD_GUARD_SEQ+:16] <= 16'($urandom % 4);
       ram_rdata[PD_GUARD_VALID] <= chance(80);
       ram_rdata[PD_GUARD_EPOCH+:SERIAL_W] <= chance(90) ? epoch[$urandom%NP] : SERIAL_W'($urandom);
+      ram_rdata[PD_GUARD_PREV_SEQ+:16] <= 16'($urandom % 4);
+      ram_rdata[PD_GUARD_PREV_VALID] <= chance(50);
+      ram_rdata[PD_GUARD_PREV_EPOCH+:SERIAL_W] <= chance(90) ? epoch[$urandom%NP] :
+          SERIAL_W'($urandom);
 
       for (int p = 0; p < NP; p++) begin
         if (chance(1) && chance(5)) begin

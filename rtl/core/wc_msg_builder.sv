@@ -273,13 +273,16 @@ module wc_msg_builder
   assign mismatch = ram_rdata[DW0_UPSTREAM_SEQ+:16] != ref_hold;
   assign built_two_step = plan.check ? mismatch : two_step_hold;
 
-  // Follow_Up pairing guard: the Sync of this sequenceId was sent and stamped
+  // Follow_Up pairing guard: the Sync of this sequenceId was sent and stamped.
+  // It is one of the last two two-step Syncs of the port and domain.
   always_comb begin
     guard_fail = 1'b0;
     if (plan.guard) begin
-      guard_fail = !(ram_rdata[PD_GUARD_VALID] &&
-                     ram_rdata[PD_GUARD_EPOCH+:SERIAL_W] == epoch_at(current.port) &&
-                     ram_rdata[PD_GUARD_SEQ+:16] == hold);
+      guard_fail = !(ram_rdata[PD_GUARD_PREV_VALID] &&
+                     ram_rdata[PD_GUARD_PREV_EPOCH+:SERIAL_W] == epoch_at(current.port) &&
+          ram_rdata[PD_GUARD_PREV_SEQ+:16] == hold) &&
+          !(ram_rdata[PD_GUARD_VALID] && ram_rdata[PD_GUARD_EPOCH+:SERIAL_W] ==
+            epoch_at(current.port) && ram_rdata[PD_GUARD_SEQ+:16] == hold);
     end
   end
 

@@ -71,6 +71,10 @@ package wc_msg_pkg;
   localparam int unsigned PD_GUARD_VALID = 80;
   localparam int unsigned PD_GUARD_EPOCH = 81;
   localparam int unsigned PD_LOG_SYNC = 88;
+  // The guard of the two-step Sync sent before, whose Follow_Up may still come
+  localparam int unsigned PD_GUARD_PREV_SEQ = 96;
+  localparam int unsigned PD_GUARD_PREV_VALID = 112;
+  localparam int unsigned PD_GUARD_PREV_EPOCH = 113;
 
   // Port-domain word 1: Follow_Up request body and ref_id
   localparam int unsigned PD_FUP_BODY = 1;
@@ -243,9 +247,8 @@ package wc_msg_pkg;
   // Round robin over the ports of a mask from port next on: the first set
   // port at or after next, else the first set port. Every index is a loop
   // constant, so no read passes the end of a per-port array.
-  function automatic logic [PORT_W:0] round_robin(input logic [MAX_PORTS-1:0] mask,
-                                                  input logic [PORT_W-1:0] next,
-                                                  input int unsigned count);
+  function automatic logic [PORT_W:0] round_robin(
+      input logic [MAX_PORTS-1:0] mask, input logic [PORT_W-1:0] next, input int unsigned count);
     logic              found_high;
     logic [PORT_W-1:0] high;
     logic              found_low;

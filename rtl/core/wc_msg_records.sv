@@ -250,6 +250,9 @@ module wc_msg_records
       ram_op.write = 1'b1;
       ram_op.addr = record_addr(stage_port, stage_rec);
       ram_op.wdata = ram_rdata;
+      ram_op.wdata[PD_GUARD_PREV_SEQ+:16] = ram_rdata[PD_GUARD_SEQ+:16];
+      ram_op.wdata[PD_GUARD_PREV_VALID] = ram_rdata[PD_GUARD_VALID];
+      ram_op.wdata[PD_GUARD_PREV_EPOCH+:SERIAL_W] = ram_rdata[PD_GUARD_EPOCH+:SERIAL_W];
       ram_op.wdata[PD_GUARD_SEQ+:16] = record_seq;
       ram_op.wdata[PD_GUARD_VALID] = 1'b1;
       ram_op.wdata[PD_GUARD_EPOCH+:SERIAL_W] = stage_epoch;
