@@ -19,8 +19,8 @@ per-domain terms of a paired Follow_Up, or the one-step prepare of a domain's
 Sync. They sit in ``wc_sync_jobs`` with the
 transmit channel, and ``wc_sync_arbiter`` shares the ALU channels, the
 peer-delay lookup and the context port among them. The wide per-domain values live in the context RAM of
-``wc_msg``, and one *loaded context* register holds them for the domain whose
-Follow_Ups are being computed. Jobs of that domain share the loaded context,
+``wc_msg``, and one *loaded context* register holds them for the relay whose
+Follow_Ups are being computed. Jobs of that relay share the loaded context,
 so a job carries only its own port, sequenceId and two operands.
 
 Ports
@@ -39,7 +39,8 @@ request and response structs are type parameters (``alu_req_t``,
    * - ``rx_valid``, ``rx``, ``rx_ready``
      - Sync and Follow_Up of domain index ``rx.domain``. ``rx_ready`` is low while the
        message waits for a free job slot, queue space, the ingress conversion of its
-       Sync or the context loader, and when a one-step Sync is looked at the first
+       Sync, the context loader or the hand-over of a paired Sync (see
+       Consecutive Syncs), and when a one-step Sync is looked at the first
        time. It is high only in a cycle where ``rx_valid`` is high.
    * - ``tmr_valid``, ``tmr``
      - ``TMR_SYNC_RX_TIMEOUT`` and ``TMR_FUP_TIMEOUT`` events, matched by domain,
@@ -91,7 +92,7 @@ sequencer
   domain (both with the slave port in ``tmr_set.port``);
 - starts an ingress job, which converts ``rx.rx_ts`` with ``ALU_CONV`` and
   ``b`` = ``regs.ingress_latency[port]`` sign-extended, and writes the result
-  to domain word 1;
+  to the ingress word of the Sync's bank (see Context words);
 - marks every port of the mask *sent* in the relay records of the domain.
 
 ``wc_msg`` gives each port its own sequenceId and returns a report for each
@@ -111,8 +112,10 @@ its result, then has the context loader drain the loaded context, copies word 0
 of the message into the loaded context and writes domain word 0 from there. When
 that write is taken, the message is taken too, the rest of the context is loaded
 from it, ``TMR_FUP_TIMEOUT`` is stopped and a Follow_Up job starts. That job looks up the slave
-port, forms the per-domain terms and writes them to domain word 2. The servo
-sample is given one cycle before that write is requested. From then on, stamped records
+port, forms the per-domain terms and writes them to domain word 2, then writes
+them with the origin and the upstream sequenceId to the terms word of the
+Sync's bank. The servo sample is given one cycle before the first write is
+requested, and the terms count as ready when the second is taken. From then on, stamped records
 of the domain are read back one per cycle into port jobs, and later reports go
 straight to the computation. A port therefore gets its Follow_Up whether its
 report came before or after the upstream Follow_Up.
@@ -121,6 +124,49 @@ For example, with master ports 2, 5 and 7, a report for port 5 may arrive
 first and be stamped, the Follow_Up then pairs, the stamped record of port 5
 is read back, and the reports of ports 2 and 7 that come later are computed
 directly. Each of the three ports gets exactly one Follow_Up.
+
+Consecutive Syncs
+-----------------
+
+A domain can run two relays at once: the *current* relay of the held Sync and
+the *previous* relay of the paired Sync before it. When a Sync is taken while
+the held Sync is paired, the relays of the paired Sync go on as the previous
+relay, and the relay that was previous until then ends. A port whose report of
+the paired Sync returns late, or whose Follow_Up is still being computed, thus
+gets its Follow_Up whenever the report returns and whenever the next Sync
+arrives. For example, port 9 holds Sync A in its MAC when Sync B is taken. A
+becomes the previous relay. When A's report returns, before or after B pairs,
+port 9 gets A's Follow_Up with A's ``ref_id`` and values, and then B's own.
+
+The previous relay ends when the Sync after the next one is taken, at the Sync
+receipt timeout, and at a slave-port or grandmaster change. A report of it
+that returns later is ignored, so the port gets no Follow_Up. A Follow_Up
+timeout of the held Sync leaves the previous relay alone. Only a paired Sync
+becomes the previous relay. A held Sync that a new one replaces is abandoned as
+before (see Pairing), and the previous relay ends with it.
+
+Each new relay advances the two-bit generation of its domain, so the previous
+relay has the generation before the current one. The low bit of the generation
+picks the relay's bank in the context RAM, its own ingress word and terms word
+(see Context words). The previous relay keeps, in flops, a *sent* bit per port
+and domain and its upstream sequenceId per domain. A report is taken for it
+when its ``ref_id`` equals that sequenceId and the port's bit is set, and the
+bit is then cleared. A busy record is held by a running port job, which simply
+goes on. The previous relay never has a stamped record, because both relays
+stamp into the same egress record word of a port. The sequencer therefore
+takes a Sync after a paired one only once the paired Sync's terms are written
+and none of its egress records is stamped, being written or waiting to be read
+back, which is at most a few tens of cycles after the terms. Later, a port job
+of the previous relay that finds the loaded context not its own waits in its
+slot without stamping, and the loader reloads the previous relay's two words
+for it. That reload comes before any other, because the waiting jobs hold
+their slots.
+
+A one-step prepare of the relay that becomes the previous one ends without a
+request, and the records that waited for it become idle, as at any clearing
+(see One-step transmit). The Follow_Up guard of ``wc_msg`` takes the Follow_Up
+of either of the last two Syncs that a port sent two-step in a domain (see the
+transmit specification, Follow_Up guard).
 
 Follow_Up computation
 ---------------------
@@ -426,9 +472,10 @@ tick is latched for the sequencer when ``gm_self[d]`` and
 for the domain. The latch is dropped as soon as any of the three conditions
 fails. The sequencer takes a latched tick after the Follow_Up timeouts and
 before received messages, when a job slot is free, the request queue has
-room and no Follow_Up of the domain is being offered. In that step it
+room, no Follow_Up of the domain is being offered and the last origination can
+be handed over as a paired Sync can. In that step it
 
-- clears the domain as a new Sync does (generation, records, loaded context),
+- starts a new relay as a new Sync does (generation, records, previous relay),
 - counts the domain's held sequenceId up by one and uses it as the ``ref_id``
   of the origination,
 - queues one Sync request with ``port_mask`` set for every eligible master
@@ -577,21 +624,32 @@ All writes are whole 256-bit words. Unlisted bits are written as zero.
      - [239:224]
      - upstream sequenceId, or the ref_id of an origination
      -
-   * - ``ctx_domain_addr(d, 1)``
+   * - ``ctx_domain_addr(d, 1)``, ``ctx_domain_addr(d, 3)``
      - [93:0], [109:94]
      - ingress time ``i`` (``wc_time_t``), Sync sequenceId
-     - by the ingress job
+     - by the ingress job, word 1 in bank 0 and word 3 in bank 1
    * - ``ctx_domain_addr(d, 2)``
      - [63:0], [95:64]
      - ``base``, ``r``
-     - by the Follow_Up job
+     - by the Follow_Up job, read by ``wc_msg`` for one-step frames
+   * - 232 + 2d + bank
+     - [63:0], [95:64]
+     - ``base``, ``r``
+     - by the Follow_Up job after word 2, read by the loader
+   * -
+     - [175:96], [191:176]
+     - preciseOriginTimestamp, upstream sequenceId
+     -
    * - ``ctx_pd_addr(p, d, 2)``
      - [93:0], [109:94], [111:110]
      - egress time, sequenceId of the Sync sent on p, record generation
-     - by a port job before the domain's terms are ready
+     - by a port job before the current relay's terms are ready
 
-Word 3 of the domain is not used. As grandmaster, the one-step prepare also
-writes words 0 and 2 as listed under One-step origination. Each word is
+The bank of a relay is the low bit of its generation. A reload reads the
+ingress word and the terms word of the relay's bank, so words 0 and 2, which
+every pairing rewrites for ``wc_msg``, are never read back. As grandmaster, the
+one-step prepare also writes words 0 and 2 as listed under One-step
+origination. Each word is
 written by one step of one domain's processing, which is ordered by the
 sequencer and the loader, so no word is ever read and written back.
 
@@ -629,7 +687,8 @@ modulo 2^16, where a delta with bit 15 set means older.
      - ``RSN_FUP_EARLY``
 
 A new Sync replaces a held one that has no Follow_Up yet. The older Sync is
-counted with ``RSN_REPLACED`` and its relays are abandoned.
+counted with ``RSN_REPLACED`` and its relays are abandoned. A paired Sync is
+not replaced: its relays go on as the previous relay (see Consecutive Syncs).
 
 Timeouts and state changes
 --------------------------
@@ -646,9 +705,9 @@ Lower domains come first within each kind.
    * - ``TMR_FUP_TIMEOUT`` while held
      - The Sync is abandoned: no Follow_Up for any of its relays, counted as
        ``RSN_FUP_TIMEOUT`` on the Sync. Syncs already requested are not withdrawn.
-       The event is ignored in any other state.
+       The previous relay goes on. The event is ignored in any other state.
    * - ``TMR_SYNC_RX_TIMEOUT``
-     - Held state cleared, relay records of the domain cleared, one withdrawal
+     - Held state cleared, current and previous relays of the domain ended, one withdrawal
        (``cancel`` = 1, ``TXK_SYNC``, ``port_mask`` = every port whose role is
        ``ROLE_MASTER``) when that mask is not empty, ``RSN_SYNC_TIMEOUT`` counted,
        ``irq_set[IRQ_SYNC_TIMEOUT]`` and ``sync_timeout[d]`` pulsed. If a Sync was held, its
@@ -665,11 +724,24 @@ Lower domains come first within each kind.
      - Only that port's record in each domain is cleared. Its pending Follow_Up
        is not sent, and the other master ports are not affected.
 
-A timer event that arrives in the same cycle as a Sync of its domain is taken
-as belonging to the earlier Sync and is dropped. Clearing a domain also makes
-reports and jobs of the old Sync stale. Each job has a stale flag, set at the
-first clearing of its domain after the job started, and a stale job is dropped
-at its next check of the flag and its record state.
+A timer start or stop from the sequencer waits in the timer queue until
+``wc_msg`` takes it, and a timer event of the old deadline can come in that
+time. So a receipt or Follow_Up timeout event is dropped while a start or stop
+of the same timer and domain is in the queue, and also in the cycle of a Sync
+of its domain, whose restart is only being queued. The event then belongs to
+the Sync before, and the Sync just taken is neither withdrawn nor abandoned by
+it. For example, Sync B is taken 30 cycles before the receipt deadline of Sync
+A while ``tmr_set_ready`` is low. The timeout event of A that follows is
+dropped, and B's restart sets the next deadline once it is taken. This holds
+because ``wc_msg`` raises no event of a deadline after it has taken the start
+or stop that replaces it.
+
+A relay ends when it is cleared, and the previous relay also ends when a new
+one follows. Reports and jobs of an ended relay are then stale. Each job has a
+stale flag, set when the relay of its generation ends after the job started,
+or, for a job of the previous relay, when its port stops being an eligible
+master, and a stale job is dropped at its next check of the flag and its
+record state.
 
 A stale job also raises no new context write. An ingress or port job that
 waits for the context port when its domain is cleared leaves without writing,
@@ -683,8 +755,10 @@ on the port (raised, and held until ``ctx_ready``) is finished. That write was
 raised before the clearing, and the port takes nothing else until it is taken,
 so it always lands before any write of the new Sync.
 
-The two-bit generation of the domain is still written into relay records, but
-it does not decide staleness alone because it wraps after four clearings. A
+The two-bit generation of the domain advances with each new relay and each
+clearing, but not at a Follow_Up timeout, so the previous relay always has the
+generation before the current one. It is written into relay records, but it
+does not decide staleness alone because it wraps after four clearings. A
 port job held on the context port across four clearings would then look
 current again. Its record write could mark *stamped* a record that a record
 job had just taken, a second record job would start on it, and both would read
@@ -723,7 +797,8 @@ and once that job has finished the Follow_Up pairs in two cycles.
 Relay records
 -------------
 
-Each port and domain has a two-bit record state in flops.
+Each port and domain has a two-bit record state of the current relay in flops,
+and a *sent* bit of the previous relay.
 
 .. list-table::
    :header-rows: 1
@@ -740,10 +815,11 @@ Each port and domain has a two-bit record state in flops.
    * - stamped
      - egress time written to the record, Follow_Up terms awaited
 
-Only a report that finds its record *sent* and the matching ``ref_id`` is
-used, so a second report for the same Sync and port, or a report of an older
-Sync, makes no Follow_Up. A record leaves *busy* for idle when its Follow_Up
-request is taken, which is the only way a Follow_Up is sent.
+Only a report that finds its record (or the previous relay's bit) *sent* and
+the matching ``ref_id`` is used, so a second report for the same Sync and
+port, or a report of a Sync older than the previous relay, makes no Follow_Up.
+A record leaves *busy* for idle when its Follow_Up request is taken, which is
+the only way a Follow_Up is sent.
 
 Meeting requests
 ----------------
@@ -761,14 +837,15 @@ the step pushes. Context requests are served in this order: the pairing write
 of word 0, loader reads, then job slots. The loader switches the loaded
 context to another domain only after every job that uses the context has
 finished. While it loads, port jobs stamp their records instead of computing.
-A reload whose last word returns in the cycle where its domain is cleared (a
-new Sync, a timeout or a state change) leaves the context not ready. The
-clearing has not yet moved the domain's generation in that cycle, so the
-context would otherwise be marked ready for the old generation. Record jobs
-started from it would be stale at once and leave their records *busy*, and
-those ports would lose the Follow_Up of the new Sync. Only a new Sync can do
-this harm, because after a timeout or a state change no record is stamped
-before the next Sync, which clears the context again.
+A reload whose last word returns in the cycle where its relay ends (a
+clearing, or, for the previous relay, a new Sync) leaves the context not
+ready. The relay's end has not yet moved the domain's generation in that
+cycle, so the context would otherwise be marked ready for a relay that is
+gone. Jobs started from it would be stale at once, and record jobs would leave
+their records *busy*. For example, the loader reloads Sync A's context for a
+late report of A while Sync C is current, and its last word returns in the
+cycle where Sync D is taken. A's relay ends there, so the context stays not
+ready, and A's waiting port job leaves as stale.
 
 Reset
 -----
@@ -853,10 +930,10 @@ Limits
   measurement is not asCapable and so is never a slave port.
 - The relay assumes ``|c|``, ``|n|`` below 2^31. Outside ±976 ppm the
   outgoing offset saturates as stated.
-- The timer restart of a new Sync waits in the timer queue for a few cycles.
-  A Follow_Up timeout of an unpaired previous Sync that fires in that window
-  abandons the new Sync. This can only happen when the Follow_Up timeout is
-  about as long as the Sync interval.
+- A Follow_Up of the previous relay that ``wc_msg`` builds after the next
+  Sync has paired carries the Follow_Up information TLV fields of domain word
+  0, which are by then those of the next Sync. They differ only when the
+  grandmaster changes its time base or frequency between the two Syncs.
 
 Verification
 ------------
@@ -927,7 +1004,21 @@ slots and cycles named. Each test fails if its case was not reached.
    * - ``sync_nonslave``
      - messages from master and disabled ports, one-step Syncs
    * - ``sync_dropped``, ``sync_reports``
-     - dropped, duplicated and stale reports
+     - dropped, duplicated and stale reports, one port whose reports return
+       after the next Sync is taken
+   * - ``sync_next_sync``
+     - the next Sync taken 0 to 150 cycles after the Follow_Up of the one
+       before, with nine master ports, while its Follow_Ups are computed. The
+       test fails unless some of them were sent after the next Sync was taken
+   * - ``sync_late_report``
+     - one port's report of a Sync returning after the next Sync is taken,
+       before that Sync pairs in half of the rounds and after it in the others.
+       The test fails unless both cases were seen
+   * - ``sync_timeout_window``
+     - a Sync taken just before the receipt deadline of a paired Sync, and one
+       taken just before the Follow_Up deadline of a held Sync that it
+       replaces, with ``tmr_set_ready`` low so that the old deadline fires while
+       the restart waits. The test fails unless such an event was seen
    * - ``sync_domains``
      - four domains interleaved under heavy back-pressure on every port
    * - ``sync_reset``
@@ -978,8 +1069,8 @@ slots and cycles named. Each test fails if its case was not reached.
        request was taken and sent one-step, and one set after the first look
        and sent two-step
    * - ``sync_reload_clear``
-     - a reload of domain 0 whose last word returns in the cycle where the next
-       Sync of domain 0 is taken, with its reports ahead of its Follow_Up
+     - a reload of a previous relay for a late report, whose last word returns
+       in the cycle where the Sync after the next is taken
    * - ``sync_origin``
      - two grandmaster domains at different intervals beside a relaying
        domain, 1 to 9 master ports, anchors moved every 40 to 400 cycles with

@@ -106,6 +106,11 @@ module wc_sync
   logic                                        ingress_ok           [ND];
   logic              [        15:0]            held_sequence        [ND];
   logic              [      ND-1:0]            domain_reset;
+  logic              [      ND-1:0]            domain_advance;
+  logic              [        15:0]            prev_sequence        [ND];
+  logic              [      ND-1:0]            prev_valid;
+  logic              [      ND-1:0]            domain_stamping;
+  logic              [      ND-1:0]            domain_prev_wait;
   logic              [      ND-1:0][GEN_W-1:0] domain_gen;
   logic              [      ND-1:0]            domain_relay_ok;
   logic              [      ND-1:0]            domain_stamped;
@@ -153,6 +158,9 @@ module wc_sync
   logic                                job_start           [JOBS];
   wc_sync_job_start_t                  job_start_data;
   logic                                job_stale           [JOBS];
+  logic                                job_previous        [JOBS];
+  logic                                job_holds_relay     [JOBS];
+  logic               [     GEN_W-1:0] job_gen             [JOBS];
   logic               [    PORT_W-1:0] job_port            [JOBS];
   logic               [  DOMAIN_W-1:0] job_domain          [JOBS];
   logic                                job_record_busy     [JOBS];
@@ -229,6 +237,10 @@ module wc_sync
       .free_job            (free_job),
       .domain_sending      (domain_sending),
       .domain_slot_sending (domain_slot_sending),
+      .domain_stamping     (domain_stamping),
+      .job_previous        (job_previous),
+      .job_holds_relay     (job_holds_relay),
+      .job_gen             (job_gen),
       .job_port            (job_port),
       .job_domain          (job_domain),
       .job_record_busy     (job_record_busy),
@@ -247,7 +259,10 @@ module wc_sync
       .sync_state          (sync_state),
       .ingress_ok          (ingress_ok),
       .held_sequence       (held_sequence),
+      .prev_sequence       (prev_sequence),
+      .prev_valid_bits     (prev_valid),
       .domain_reset        (domain_reset),
+      .domain_advance      (domain_advance),
       .domain_gen          (domain_gen),
       .domain_relay_ok     (domain_relay_ok),
       .domain_stamped      (domain_stamped),
@@ -291,12 +306,19 @@ module wc_sync
       .sync_state         (sync_state),
       .ingress_ok         (ingress_ok),
       .held_sequence      (held_sequence),
+      .prev_sequence      (prev_sequence),
+      .gen                (domain_gen),
       .free_found         (free_found),
       .free_job           (free_job),
       .any_context_user   (any_context_user),
       .fup_job_active     (fup_job_active),
       .domain_sending     (domain_sending),
       .domain_slot_sending(domain_slot_sending),
+      .domain_stamping    (domain_stamping),
+      .domain_prev_wait   (domain_prev_wait),
+      .job_previous       (job_previous),
+      .job_holds_relay    (job_holds_relay),
+      .job_gen            (job_gen),
       .job_port           (job_port),
       .job_domain         (job_domain),
       .job_record_busy    (job_record_busy),
@@ -378,6 +400,9 @@ module wc_sync
       .origin            (domain_origin),
       .anchor            (anchor),
       .domain_reset      (domain_reset),
+      .domain_advance    (domain_advance),
+      .prev_valid        (prev_valid),
+      .prev_wait         (domain_prev_wait),
       .users             (any_context_user),
       .fup_active        (fup_job_active),
       .pair_request      (pair_request),

@@ -229,6 +229,8 @@ module wc_sync_arbiter
     end
   end
 
+  // Waiver: only the head of the queue is needed
+  /* verilator lint_off PINCONNECTEMPTY */
   wc_sync_fifo #(
       .T    (ctx_dest_t),
       .DEPTH(CTX_READS)
@@ -242,8 +244,11 @@ module wc_sync_arbiter
       .free       (dest_free),
       .out_valid  (dest_valid),
       .out_data   (dest_head),
-      .out_ready  (ctx_rsp_valid)
+      .out_ready  (ctx_rsp_valid),
+      .held       (),
+      .held_valid ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     loader_rsp_valid = ctx_rsp_valid && dest_head.kind != DST_JOB;

@@ -1,7 +1,7 @@
-// Loaded context of the Sync relay: the Follow_Up terms of one domain, shared
-// by that domain's jobs. The loader drains the jobs that use the context before
-// it hands the context to a pairing Follow_Up or reloads it from the context
-// RAM for another domain whose egress records are waiting.
+// Loaded context of the Sync relay: the Follow_Up terms of one relay, shared
+// by its jobs. The loader drains the jobs that use the context before it hands
+// the context to a pairing Follow_Up or reloads it from the context RAM for
+// another relay whose egress records or previous-relay jobs are waiting.
 module wc_sync_context
   import wc_pkg::*;
   import wc_sync_pkg::*;
@@ -20,9 +20,12 @@ module wc_sync_context
     input logic            [ND-1:0]            origin,
     // Waiver: only the three line fields of an anchor are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input wc_vclk_anchor_t                     anchor      [ND],
+    input wc_vclk_anchor_t                     anchor        [ND],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic            [ND-1:0]            domain_reset,
+    input logic            [ND-1:0]            domain_advance,
+    input logic            [ND-1:0]            prev_valid,
+    input logic            [ND-1:0]            prev_wait,
     input logic                                users,
     input logic                                fup_active,
 
@@ -78,7 +81,6 @@ module wc_sync_context
     LD_DRAIN,
     LD_GRANT,
     LD_PAIR_READ,
-    LD_READ0,
     LD_READ1,
     LD_READ2,
     LD_WAIT
@@ -91,17 +93,20 @@ module wc_sync_context
   logic                   terms_current;
   logic    [DOMAIN_W-1:0] loader_domain;
   logic    [   GEN_W-1:0] loader_gen;
-  logic    [         2:0] loader_got;
+  logic    [         1:0] loader_got;
   logic                   loader_pair;
   logic    [DOMAIN_W-1:0] reload_domain;
   logic                   reload_found;
+  logic                   reload_previous;
+  logic                   context_needed;
 
   assign idle = loader == LD_IDLE;
 
   // A one-step prepare starts once the pairing has read the ingress time and
   // takes the rate and base from the cycles where their ALU results are
   // written, ahead of the end of the Follow_Up terms
-  assign terms_current = gen[context_domain] == context_gen && !domain_reset[context_domain];
+  assign terms_current = gen[context_domain] == context_gen && !domain_reset[context_domain] &&
+      !domain_advance[context_domain];
   assign context_paired = context_ready || (pair_loaded && context_ingress_ok && terms_current);
   assign context_rate_ok = context_ready || ((rate_seen || rate_write) && terms_current);
   assign context_base_ok = context_ready || ((base_seen || base_final) && terms_current);
@@ -114,25 +119,44 @@ module wc_sync_context
   assign anchor_load   = loader == LD_DRAIN && !users && !loader_pair && origin[loader_domain];
   assign loader_anchor = anchor[loader_domain];
 
-  // Context reads
+  // Context reads: the ingress word and the terms word of the relay's bank
   always_comb begin
-    read_want = loader inside {LD_PAIR_READ, LD_READ0, LD_READ1, LD_READ2};
-    unique case (loader)
-      LD_READ0: read_word = 2'd0;
-      LD_READ2: read_word = 2'd2;
-      default:  read_word = 2'd1;
-    endcase
-    read_addr = ctx_domain_addr(loader_domain, read_word);
+    read_want = loader inside {LD_PAIR_READ, LD_READ1, LD_READ2};
+    read_word = loader == LD_READ2 ? 2'd2 : 2'd1;
+    read_addr = loader == LD_READ2 ? terms_addr(loader_domain, loader_gen[0]) :
+        ingress_addr(loader_domain, loader_gen[0]);
   end
 
-  // Domain to reload
+  // A relay is still there in the next cycle: the current one unless it is
+  // cleared, and the previous one unless a new relay follows
+  function automatic logic relay_lives(input logic [DOMAIN_W-1:0] domain,
+                                       input logic [GEN_W-1:0] relay_gen);
+    return (relay_gen == gen[domain] && relay_ok[domain] && !domain_reset[domain]) ||
+        (relay_gen == gen[domain] - GEN_W'(1) && prev_valid[domain] && !domain_advance[domain]);
+  endfunction
+
+  // Relay to reload. Jobs of a previous relay hold their slots while they
+  // wait, so they come first, even before the stamped records of a loaded
+  // current relay, which need a free slot to be read back.
   always_comb begin
-    reload_found  = 1'b0;
+    logic loaded_current;
+    loaded_current = context_gen == gen[context_domain];
+    context_needed = context_ready && (loaded_current ? stamped_any[context_domain] :
+                                       prev_wait[context_domain]);
+    reload_found = 1'b0;
     reload_domain = '0;
+    reload_previous = 1'b0;
     for (int d = ND - 1; d >= 0; d--) begin
-      if (relay_ok[d] && stamped_any[d] && !(context_ready && context_domain == DOMAIN_W'(d))) begin
-        reload_found  = 1'b1;
+      if (relay_ok[d] && stamped_any[d] &&
+          !(context_ready && context_domain == DOMAIN_W'(d) && loaded_current)) begin
+        reload_found = 1'b1;
         reload_domain = DOMAIN_W'(d);
+        reload_previous = 1'b0;
+      end
+      if (prev_wait[d] && !(context_ready && context_domain == DOMAIN_W'(d) && !loaded_current)) begin
+        reload_found = 1'b1;
+        reload_domain = DOMAIN_W'(d);
+        reload_previous = 1'b1;
       end
     end
   end
@@ -158,12 +182,11 @@ module wc_sync_context
           loader        <= LD_DRAIN;
           loader_pair   <= 1'b1;
           context_ready <= 1'b0;
-        end else if (reload_found && !fup_active &&
-                     !(context_ready && stamped_any[context_domain])) begin
+        end else if (reload_found && !fup_active && (reload_previous || !context_needed)) begin
           loader        <= LD_DRAIN;
           loader_pair   <= 1'b0;
           loader_domain <= reload_domain;
-          loader_gen    <= gen[reload_domain];
+          loader_gen    <= gen[reload_domain] - GEN_W'(reload_previous);
           context_ready <= 1'b0;
         end
         LD_DRAIN:
@@ -171,10 +194,9 @@ module wc_sync_context
           loader <= LD_IDLE;
           context_domain <= loader_domain;
           context_gen <= loader_gen;
-          context_ready <= gen[loader_domain] == loader_gen && relay_ok[loader_domain] &&
-              !domain_reset[loader_domain];
+          context_ready <= relay_lives(loader_domain, loader_gen);
         end else if (!users) begin
-          loader        <= loader_pair ? LD_GRANT : LD_READ0;
+          loader        <= loader_pair ? LD_GRANT : LD_READ1;
           loader_got    <= '0;
           context_ready <= 1'b0;
         end
@@ -182,6 +204,7 @@ module wc_sync_context
         if (pair_accept) begin
           loader             <= LD_PAIR_READ;
           loader_domain      <= pair_domain;
+          loader_gen         <= gen[pair_domain];
           context_domain     <= pair_domain;
           context_gen        <= gen[pair_domain];
           context_ready      <= 1'b0;
@@ -192,17 +215,15 @@ module wc_sync_context
           loader <= LD_IDLE;
         end
         LD_PAIR_READ: if (read_grant) loader <= LD_IDLE;
-        LD_READ0: if (read_grant) loader <= LD_READ1;
         LD_READ1: if (read_grant) loader <= LD_READ2;
         LD_READ2: if (read_grant) loader <= LD_WAIT;
         // A clearing in this cycle has not reached gen yet, so it is checked here
         LD_WAIT:
-        if (loader_got == 3'b111) begin
+        if (loader_got == 2'b11) begin
           loader <= LD_IDLE;
           context_domain <= loader_domain;
           context_gen <= loader_gen;
-          context_ready <= gen[loader_domain] == loader_gen && relay_ok[loader_domain] &&
-              !domain_reset[loader_domain];
+          context_ready <= relay_lives(loader_domain, loader_gen);
         end
         default: loader <= LD_IDLE;
       endcase
@@ -220,7 +241,7 @@ module wc_sync_context
       end
 
       if (rsp_valid) begin
-        loader_got[rsp_word] <= 1'b1;
+        loader_got[rsp_word[1]] <= 1'b1;
         if (rsp_word == 2'd1) context_ingress_ok <= 1'b1;
       end
 
@@ -228,7 +249,12 @@ module wc_sync_context
         context_ready <= 1'b1;
       end
 
-      if (domain_reset[context_domain]) context_ready <= 1'b0;
+      // The loaded relay ends when it is cleared, or, as the previous one,
+      // when a new relay follows
+      if (context_gen == gen[context_domain] ? domain_reset[context_domain] :
+          domain_advance[context_domain]) begin
+        context_ready <= 1'b0;
+      end
     end
   end
 
@@ -256,17 +282,14 @@ module wc_sync_context
       context_rate <= pair_rate;
     end
     if (rsp_valid) begin
-      unique case (rsp_word)
-        2'd0: begin
-          context_origin   <= rsp_data[W0_ORIGIN_LSB+:80];
-          context_sequence <= rsp_data[W0_SEQUENCE_LSB+:16];
-        end
-        2'd1: context_ingress <= rsp_data[TIME_W-1:0];
-        default: begin
-          context_base <= rsp_data[63:0];
-          context_rate <= rsp_data[W2_RATE_LSB+:32];
-        end
-      endcase
+      if (rsp_word == 2'd1) begin
+        context_ingress <= rsp_data[TIME_W-1:0];
+      end else begin
+        context_base     <= rsp_data[63:0];
+        context_rate     <= rsp_data[W2_RATE_LSB+:32];
+        context_origin   <= rsp_data[TERMS_ORIGIN_LSB+:80];
+        context_sequence <= rsp_data[TERMS_SEQUENCE_LSB+:16];
+      end
     end
     if (base_write) context_base <= base_wdata;
     if (rate_write) context_rate <= rate_wdata;
@@ -277,11 +300,12 @@ module wc_sync_context
       LD_PAIR_READ} || fup_active);
   assert property (@(posedge clk) disable iff (!rst_n) pair_accept |-> loader == LD_GRANT);
   assert property (@(posedge clk) disable iff (!rst_n) pair_load |-> loader == LD_GRANT);
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !rsp_word[1] || !rsp_word[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_word inside {2'd1, 2'd2});
   assert property (@(posedge clk) disable iff (!rst_n) read_want && !read_grant |=> $stable(
       read_addr
   ));
   assert property (@(posedge clk) disable iff (!rst_n) context_ready |->
-      context_gen == gen[context_domain]);
+      context_gen == gen[context_domain] ||
+      (prev_valid[context_domain] && context_gen == gen[context_domain] - GEN_W'(1)));
 
 endmodule

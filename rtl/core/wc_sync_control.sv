@@ -61,6 +61,10 @@ module wc_sync_control
     input  logic               [    JOB_W-1:0] free_job,
     input  logic               [       ND-1:0] domain_sending,
     input  logic               [       ND-1:0] domain_slot_sending,
+    input  logic               [       ND-1:0] domain_stamping,
+    input  logic                               job_previous       [JOBS],
+    input  logic                               job_holds_relay    [JOBS],
+    input  logic               [    GEN_W-1:0] job_gen            [JOBS],
     input  logic               [   PORT_W-1:0] job_port           [JOBS],
     input  logic               [ DOMAIN_W-1:0] job_domain         [JOBS],
     input  logic                               job_record_busy    [JOBS],
@@ -81,7 +85,10 @@ module wc_sync_control
     output wc_sync_state_e                        sync_state     [ND],
     output logic                                  ingress_ok     [ND],
     output logic              [  15:0]            held_sequence  [ND],
+    output logic              [  15:0]            prev_sequence  [ND],
+    output logic              [ND-1:0]            prev_valid_bits,
     output logic              [ND-1:0]            domain_reset,
+    output logic              [ND-1:0]            domain_advance,
     output logic              [ND-1:0][GEN_W-1:0] domain_gen,
     output logic              [ND-1:0]            domain_relay_ok,
     output logic              [ND-1:0]            domain_stamped,
@@ -123,6 +130,10 @@ module wc_sync_control
   logic                 stamped_any         [ND];
   logic [       ND-1:0] prepare_any;
   logic [     JOBS-1:0] job_start_bits;
+  logic                 prev_valid          [ND];
+  logic                 prev_sent           [NP] [ND];
+  logic                 report_previous;
+  logic [       ND-1:0] domain_shift;
   logic                 gm_self_vector      [ND];
   logic                 prepare_start;
 
@@ -142,6 +153,8 @@ module wc_sync_control
   wc_sync_tx_entry_t                 txq_entry;
   logic                              cnt_push;
   wc_cnt_evt_t                       cnt_entry;
+  wc_tmr_evt_t                       tmr_held        [4];
+  logic              [          3:0] tmr_held_valid;
 
   wc_sync_fifo #(
       .T    (wc_tmr_evt_t),
@@ -156,9 +169,30 @@ module wc_sync_control
       .free       (tmr_free),
       .out_valid  (tmr_set_valid),
       .out_data   (tmr_set),
-      .out_ready  (tmr_set_ready)
+      .out_ready  (tmr_set_ready),
+      .held       (tmr_held),
+      .held_valid (tmr_held_valid)
   );
 
+  // Receipt timer starts and stops not yet taken by wc_msg
+  logic [ND-1:0] rx_timer_queued;
+  logic [ND-1:0] fup_timer_queued;
+
+  always_comb begin
+    rx_timer_queued  = '0;
+    fup_timer_queued = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (tmr_held_valid[i] && tmr_held[i].kind == TMR_SYNC_RX_TIMEOUT) begin
+        rx_timer_queued[tmr_held[i].domain] = 1'b1;
+      end
+      if (tmr_held_valid[i] && tmr_held[i].kind == TMR_FUP_TIMEOUT) begin
+        fup_timer_queued[tmr_held[i].domain] = 1'b1;
+      end
+    end
+  end
+
+  // Waiver: only the head of the transmit and counter queues is needed
+  /* verilator lint_off PINCONNECTEMPTY */
   wc_sync_fifo #(
       .T    (wc_sync_tx_entry_t),
       .DEPTH(2)
@@ -172,7 +206,9 @@ module wc_sync_control
       .free       (txq_free),
       .out_valid  (txq_valid),
       .out_data   (txq_head),
-      .out_ready  (txq_pop)
+      .out_ready  (txq_pop),
+      .held       (),
+      .held_valid ()
   );
 
   wc_sync_fifo #(
@@ -188,8 +224,11 @@ module wc_sync_control
       .free       (cnt_free),
       .out_valid  (cnt_valid),
       .out_data   (cnt),
-      .out_ready  (cnt_ready)
+      .out_ready  (cnt_ready),
+      .held       (),
+      .held_valid ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Inputs are refused until the first cycle after reset
   logic running;
@@ -232,6 +271,11 @@ module wc_sync_control
       .sync_state          (sync_state),
       .gen                 (gen),
       .ingress_ok          (ingress_ok),
+      .relay_ok            (relay_ok),
+      .stamped_any         (stamped_any),
+      .domain_stamping     (domain_stamping),
+      .prev_sequence       (prev_sequence),
+      .prev_sent           (prev_sent),
       .one_step_held       (one_step_held),
       .one_step_enable     (one_step_enable),
       .count               (count),
@@ -269,10 +313,13 @@ module wc_sync_control
       .rpt                 (rpt),
       .rpt_ready           (rpt_ready),
       .report_match        (report_match),
+      .report_previous     (report_previous),
       .report_ends         (report_ends),
       .action              (action),
       .action_domain       (action_domain),
       .domain_reset        (domain_reset),
+      .domain_advance      (domain_advance),
+      .domain_shift        (domain_shift),
       .sequencer_next      (sequencer_next),
       .pair_request        (pair_request),
       .pair_load           (pair_load),
@@ -305,18 +352,33 @@ module wc_sync_control
     pair_write_req.wdata[W0_SEQUENCE_LSB+:16] = context_sequence;
   end
 
-  // A job goes stale at the first clearing of its domain and stays stale. The
+  // A job goes stale when the relay of its generation ends, and stays stale. The
   // two-bit generation alone would wrap after four clearings and let a job that
-  // stalled that long write a record again.
+  // stalled that long write a record again. Of a relay that becomes the
+  // previous one only the jobs that hold a port's relay go on.
+  function automatic logic relay_lives(input logic [DOMAIN_W-1:0] domain,
+                                       input logic [GEN_W-1:0] relay_gen);
+    logic [GEN_W-1:0] gen_next;
+    logic             current_lives;
+    logic             previous_lives;
+    gen_next = gen[domain] + GEN_W'(domain_advance[domain]);
+    current_lives = !(domain_reset[domain] && !domain_advance[domain]);
+    previous_lives = domain_advance[domain] ? domain_shift[domain] : prev_valid[domain];
+    return (relay_gen == gen_next && current_lives) ||
+        (relay_gen == gen_next - GEN_W'(1) && previous_lives);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int j = 0; j < JOBS; j++) job_stale[j] <= 1'b0;
     end else begin
       for (int j = 0; j < JOBS; j++) begin
         if (job_start[j]) begin
-          job_stale[j] <= job_start_data.gen != gen[job_start_data.domain] +
-              GEN_W'(domain_reset[job_start_data.domain]);
-        end else if (domain_reset[job_domain[j]]) begin
+          job_stale[j] <= !relay_lives(job_start_data.domain, job_start_data.gen);
+        end else if (!relay_lives(
+                job_domain[j], job_gen[j]
+            ) || (domain_shift[job_domain[j]] && !job_holds_relay[j]) ||
+                (job_previous[j] && !eligible_mask[job_domain[j]][job_port[j]])) begin
           job_stale[j] <= 1'b1;
         end
       end
@@ -351,6 +413,10 @@ module wc_sync_control
       .action              (action),
       .action_domain       (action_domain),
       .domain_reset        (domain_reset),
+      .domain_advance      (domain_advance),
+      .domain_shift        (domain_shift),
+      .rx_timer_queued     (rx_timer_queued),
+      .fup_timer_queued    (fup_timer_queued),
       .rx_domain           (rx_domain),
       .rx_sequence_id      (rx.sequence_id),
       .rx_one_step         (rx_one_step),
@@ -358,6 +424,7 @@ module wc_sync_control
       .pair_domain         (pair_domain),
       .report_taken        (rpt_valid && rpt_ready && report_match),
       .report_ends         (report_ends),
+      .report_previous     (report_previous),
       .rpt_port            (rpt_port),
       .rpt_domain          (rpt_domain),
       .record_start        (record_start),
@@ -365,6 +432,7 @@ module wc_sync_control
       .prepare_start       (prepare_start),
       .context_domain      (context_domain),
       .job_stale           (job_stale),
+      .job_previous        (job_previous),
       .job_port            (job_port),
       .job_domain          (job_domain),
       .job_record_busy     (job_record_busy),
@@ -389,6 +457,9 @@ module wc_sync_control
       .fup_timeout_pending (fup_timeout_pending),
       .origin_pending      (origin_pending),
       .pd_state            (pd_state),
+      .prev_valid          (prev_valid),
+      .prev_sequence       (prev_sequence),
+      .prev_sent           (prev_sent),
       .master_mask         (master_mask),
       .eligible_mask       (eligible_mask),
       .slave_changed       (slave_changed),
@@ -404,6 +475,7 @@ module wc_sync_control
       domain_relay_ok[d] = relay_ok[d];
       domain_stamped[d] = stamped_any[d] || prepare_any[d];
       domain_origin[d] = !slave_valid[d];
+      prev_valid_bits[d] = prev_valid[d];
     end
   end
 

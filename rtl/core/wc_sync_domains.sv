@@ -29,6 +29,10 @@ module wc_sync_domains
     input action_e                action,
     input logic    [DOMAIN_W-1:0] action_domain,
     input logic    [      ND-1:0] domain_reset,
+    input logic    [      ND-1:0] domain_advance,
+    input logic    [      ND-1:0] domain_shift,
+    input logic    [      ND-1:0] rx_timer_queued,
+    input logic    [      ND-1:0] fup_timer_queued,
     input logic    [DOMAIN_W-1:0] rx_domain,
     input logic    [        15:0] rx_sequence_id,
     input logic                   rx_one_step,
@@ -38,6 +42,7 @@ module wc_sync_domains
     // Record updates
     input logic                 report_taken,
     input logic                 report_ends,
+    input logic                 report_previous,
     input logic [   PORT_W-1:0] rpt_port,
     input logic [ DOMAIN_W-1:0] rpt_domain,
     input logic                 record_start,
@@ -45,6 +50,7 @@ module wc_sync_domains
     input logic [   PORT_W-1:0] record_port,
     input logic [ DOMAIN_W-1:0] context_domain,
     input logic                 job_stale       [JOBS],
+    input logic                 job_previous    [JOBS],
     input logic [   PORT_W-1:0] job_port        [JOBS],
     input logic [ DOMAIN_W-1:0] job_domain      [JOBS],
     input logic                 job_record_busy [JOBS],
@@ -71,6 +77,9 @@ module wc_sync_domains
     output logic                           fup_timeout_pending [ND],
     output logic              [    ND-1:0] origin_pending,
     output wc_sync_pd_state_e              pd_state            [NP][ND],
+    output logic                           prev_valid          [ND],
+    output logic              [      15:0] prev_sequence       [ND],
+    output logic                           prev_sent           [NP][ND],
 
     // Role views
     output logic [MAX_PORTS-1:0] master_mask  [ND],
@@ -126,7 +135,12 @@ module wc_sync_domains
         sync_timeout_pending[d] <= 1'b0;
         fup_timeout_pending[d] <= 1'b0;
         origin_pending[d] <= 1'b0;
-        for (int p = 0; p < NP; p++) pd_state[p][d] <= PD_IDLE;
+        prev_valid[d] <= 1'b0;
+        prev_sequence[d] <= '0;
+        for (int p = 0; p < NP; p++) begin
+          pd_state[p][d]  <= PD_IDLE;
+          prev_sent[p][d] <= 1'b0;
+        end
       end
     end else begin
       irq_set <= '0;
@@ -136,7 +150,7 @@ module wc_sync_domains
       // Per-record updates from jobs and reports
       if (record_start && !prepare_start) pd_state[record_port][context_domain] <= PD_BUSY;
       for (int j = 0; j < JOBS; j++) begin
-        if (job_record_busy[j] && !job_stale[j]) begin
+        if (job_record_busy[j] && !job_stale[j] && !job_previous[j]) begin
           if (job_stamped[j]) pd_state[job_port[j]][job_domain[j]] <= PD_STAMPED;
           if (job_port_end[j]) pd_state[job_port[j]][job_domain[j]] <= PD_IDLE;
         end
@@ -161,19 +175,31 @@ module wc_sync_domains
 
       // A report takes a sent record, which no job update above touches. It
       // comes after them because the report path from wc_msg is the long one.
-      if (report_taken) begin
+      if (report_taken && report_previous) begin
+        prev_sent[rpt_port][rpt_domain] <= 1'b0;
+      end else if (report_taken) begin
         pd_state[rpt_port][rpt_domain] <= report_ends ? PD_IDLE : PD_BUSY;
       end
 
       // A port that stops being an eligible master drops only its own record
       for (int d = 0; d < ND; d++) begin
         for (int p = 0; p < NP; p++) begin
-          if (!eligible_mask[d][p]) pd_state[p][d] <= PD_IDLE;
+          if (!eligible_mask[d][p]) begin
+            pd_state[p][d]  <= PD_IDLE;
+            prev_sent[p][d] <= 1'b0;
+          end
         end
         if (gm_change[d]) gm_pending[d] <= 1'b1;
+
+        // An event that comes while a start or stop of its timer still waits in
+        // the timer queue belongs to the deadline that the queued one replaces
         if (tmr_valid && tmr.domain == DOMAIN_W'(d)) begin
-          if (tmr.kind == TMR_SYNC_RX_TIMEOUT) sync_timeout_pending[d] <= 1'b1;
-          if (tmr.kind == TMR_FUP_TIMEOUT) fup_timeout_pending[d] <= 1'b1;
+          if (tmr.kind == TMR_SYNC_RX_TIMEOUT && !rx_timer_queued[d]) begin
+            sync_timeout_pending[d] <= 1'b1;
+          end
+          if (tmr.kind == TMR_FUP_TIMEOUT && !fup_timer_queued[d]) begin
+            fup_timeout_pending[d] <= 1'b1;
+          end
         end
 
         // A grandmaster sends at the sync interval of its lowest master port
@@ -185,11 +211,21 @@ module wc_sync_domains
         end
       end
 
-      // Sequencer actions
-      if (domain_reset[action_domain]) begin
+      // Sequencer actions. A paired relay that a new one follows keeps only
+      // its sent records, since it has no stamped ones and its busy ones are
+      // held by jobs.
+      if (domain_advance[action_domain]) begin
         gen[action_domain] <= gen[action_domain] + GEN_W'(1);
+        prev_valid[action_domain] <= domain_shift[action_domain];
+        prev_sequence[action_domain] <= held_sequence[action_domain];
+        for (int p = 0; p < NP; p++) begin
+          prev_sent[p][action_domain] <= domain_shift[action_domain] &&
+              pd_state[p][action_domain] == PD_SENT && eligible_mask[action_domain][p];
+        end
+      end
+      if (domain_advance[action_domain] || domain_reset[action_domain]) begin
         ingress_ok[action_domain] <= 1'b0;
-        relay_ok[action_domain] <= 1'b0;
+        relay_ok[action_domain]   <= 1'b0;
         for (int p = 0; p < NP; p++) pd_state[p][action_domain] <= PD_IDLE;
       end
 
@@ -244,7 +280,10 @@ module wc_sync_domains
 
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) report_taken |-> 32'(rpt_port) < NP &&
-      pd_state[rpt_port][rpt_domain] == PD_SENT);
+      (report_previous ? prev_sent[rpt_port][rpt_domain] : pd_state[rpt_port][rpt_domain] ==
+       PD_SENT));
+  assert property (@(posedge clk) disable iff (!rst_n) domain_shift[action_domain] |->
+      relay_ok[action_domain] && !stamped_any[action_domain]);
   assert property (@(posedge clk) disable iff (!rst_n) record_start && !prepare_start |->
       32'(record_port) < NP);
   for (genvar j = 0; j < JOBS; j++) begin : g_job_sva

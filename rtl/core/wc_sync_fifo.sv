@@ -14,7 +14,9 @@ module wc_sync_fifo #(
     output logic [COUNT_W-1:0] free,
     output logic               out_valid,
     output T                   out_data,
-    input  logic               out_ready
+    input  logic               out_ready,
+    output T                   held       [DEPTH],
+    output logic [  DEPTH-1:0] held_valid
 );
 
   T                   entries   [DEPTH];
@@ -29,6 +31,14 @@ module wc_sync_fifo #(
   assign free = COUNT_W'(DEPTH) - count;
   assign pop = out_valid && out_ready;
   assign pushes = COUNT_W'(push_first) + COUNT_W'(push_second);
+
+  // Entries in the queue, in storage order
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      held[i] = entries[i];
+      held_valid[i] = PTR_W'(i) - read_ptr < PTR_W'(count) || count == COUNT_W'(DEPTH);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

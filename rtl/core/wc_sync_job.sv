@@ -32,6 +32,8 @@ module wc_sync_job
     output logic               [  PORT_W-1:0] port,
     output logic               [DOMAIN_W-1:0] domain,
     output logic               [   GEN_W-1:0] gen,
+    input  logic                              previous,
+    output logic                              record_access,
     input  logic                              live,
     input  logic                              stale,
     output logic                              uses_context,
@@ -43,6 +45,7 @@ module wc_sync_job
     input logic                     context_ingress_ok,
     input wc_time_t                 context_ingress,
     input wc_ts80_t                 context_origin,
+    input logic     [         15:0] context_sequence,
     input wc_dur_t                  context_base,
     input wc_rate_t                 context_rate,
     input logic                     origin_word_ok,
@@ -317,9 +320,21 @@ module wc_sync_job
       JS_INGRESS_WRITE: begin
         ctx_want = !write_drop;
         ctx_req.write = 1'b1;
-        ctx_req.addr = ctx_domain_addr(domain, 2'd1);
+        ctx_req.addr = ingress_addr(domain, gen[0]);
         ctx_req.wdata[TIME_W-1:0] = value[TIME_W-1:0];
         ctx_req.wdata[W1_SEQUENCE_LSB+:16] = sequence_id;
+
+        // The Follow_Up job keeps its terms, origin and upstream sequenceId in
+        // the terms word of its bank, where a reload finds them after the next
+        // pairing has written words 0 and 2
+        if (kind == JOB_FUP) begin
+          ctx_req.addr = terms_addr(domain, gen[0]);
+          ctx_req.wdata = '0;
+          ctx_req.wdata[63:0] = context_base;
+          ctx_req.wdata[W2_RATE_LSB+:32] = context_rate;
+          ctx_req.wdata[TERMS_ORIGIN_LSB+:80] = context_origin;
+          ctx_req.wdata[TERMS_SEQUENCE_LSB+:16] = context_sequence;
+        end
 
         // A grandmaster sends a Follow_Up information TLV of zeros. A one-step
         // prepare also writes the originTimestamp of its frames.
@@ -334,7 +349,7 @@ module wc_sync_job
         end
       end
       JS_RECORD_WRITE: begin
-        ctx_want = !write_drop;
+        ctx_want = !write_drop && !previous;
         ctx_req.write = 1'b1;
         ctx_req.addr = ctx_pd_addr(port, domain, 2'd2);
         ctx_req.wdata[TIME_W-1:0] = value[TIME_W-1:0];
@@ -390,12 +405,14 @@ module wc_sync_job
 
   // A prepare holds the loaded context from its start
   assign uses_context = (one_step && state inside {JS_CONV, JS_CONV_WAIT, JS_INGRESS_WRITE}) ||
+      (kind == JOB_FUP && state == JS_INGRESS_WRITE) ||
       state inside {JS_RECORD_READ, JS_RECORD_WAIT, JS_TDIFF, JS_TDIFF_WAIT, JS_SCALE, JS_OFFSET,
                     JS_PAIR_WAIT, JS_SUM, JS_SUM_WAIT, JS_TX_CHECK, JS_TX, JS_LOOKUP,
                     JS_LOOKUP_WAIT, JS_LINK, JS_RATE, JS_RATE_WAIT, JS_DIFF, JS_DIFF_WAIT,
                     JS_LINK_SCALE, JS_TERMS_WAIT, JS_BASE, JS_BASE_WAIT, JS_SERVO, JS_BASE_WRITE,
                     JS_STEP, JS_LANE, JS_SLOT_WAIT};
   assign sending = state inside {JS_TX_CHECK, JS_TX};
+  assign record_access = state inside {JS_RECORD_WRITE, JS_RECORD_READ};
 
   // Context writes of the domain terms
   assign context_base_write = alu_rsp_valid && (rsp_op == OP_LINK || rsp_op == OP_BASE);
@@ -407,7 +424,7 @@ module wc_sync_job
   // Events to the relay state
   assign ingress_done = state == JS_INGRESS_WRITE && ctx_grant && kind == JOB_INGRESS;
   assign stamped = state == JS_RECORD_WRITE && ctx_grant;
-  assign fup_done = state == JS_BASE_WRITE && ctx_grant && kind == JOB_FUP;
+  assign fup_done = state == JS_INGRESS_WRITE && ctx_grant && kind == JOB_FUP;
 
   // Results in, with the one arriving now, so a chain goes on in the cycle
   // after the result is written
@@ -453,7 +470,9 @@ module wc_sync_job
       end else if (ctx_grant || write_drop) begin
         state_next = JS_IDLE;
       end
-      JS_RECORD_WRITE: if (ctx_grant || write_drop) state_next = JS_IDLE;
+      JS_RECORD_WRITE:
+      if (ctx_grant || write_drop) state_next = JS_IDLE;
+      else if (previous && live && context_ok) state_next = JS_TDIFF;
       JS_RECORD_READ: if (ctx_grant) state_next = JS_RECORD_WAIT;
       JS_RECORD_WAIT:
       if (ctx_rsp_valid) begin
@@ -539,7 +558,7 @@ module wc_sync_job
       JS_SERVO: state_next = JS_BASE_WRITE;
       JS_BASE_WRITE:
       if (kind == JOB_FUP) begin
-        if (ctx_grant) state_next = JS_IDLE;
+        if (ctx_grant) state_next = JS_INGRESS_WRITE;
       end else if (ctx_grant) begin
         state_next = JS_STEP;
       end else if (write_drop) begin
@@ -636,6 +655,8 @@ module wc_sync_job
   assert property (@(posedge clk) disable iff (!rst_n) lookup_rsp_valid |-> state == JS_LOOKUP_WAIT);
   assert property (@(posedge clk) disable iff (!rst_n) ctx_rsp_valid && live |->
       ctx_rsp.rdata[REC_GEN_LSB+:GEN_W] == gen);
+  assert property (@(posedge clk) disable iff (!rst_n) state == JS_RECORD_WRITE && previous |->
+      !ctx_want);
   assert property (@(posedge clk) disable iff (!rst_n) alu_want && !alu_grant |=> $stable(alu_req));
   assert property (@(posedge clk) disable iff (!rst_n) ctx_want && !ctx_grant |=> $stable(ctx_req));
   assert property (@(posedge clk) disable iff (!rst_n) tx_want && !tx_grant && !one_step |=>

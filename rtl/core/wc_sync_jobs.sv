@@ -23,31 +23,38 @@ module wc_sync_jobs
     input wc_regs_t regs,
 
     // Job starts and state
-    input  logic                               job_start          [JOBS],
-    input  wc_sync_job_start_t                 job_start_data,
-    input  logic                               job_stale          [JOBS],
-    input  wc_sync_pd_state_e                  pd_state           [  NP][ND],
-    input  wc_sync_state_e                     sync_state         [  ND],
-    input  logic                               ingress_ok         [  ND],
-    input  logic               [         15:0] held_sequence      [  ND],
-    output logic                               free_found,
-    output logic               [    JOB_W-1:0] free_job,
-    output logic                               any_context_user,
-    output logic                               fup_job_active,
-    output logic               [       ND-1:0] domain_sending,
-    output logic               [       ND-1:0] domain_slot_sending,
-    output logic               [   PORT_W-1:0] job_port           [JOBS],
-    output logic               [ DOMAIN_W-1:0] job_domain         [JOBS],
-    output logic                               job_record_busy    [JOBS],
-    output logic                               job_ingress_done   [JOBS],
-    output logic                               job_stamped        [JOBS],
-    output logic                               job_port_end       [JOBS],
-    output logic                               job_slot_sent      [JOBS],
-    output logic                               job_prepare        [JOBS],
-    output logic               [MAX_PORTS-1:0] job_prepare_mask   [JOBS],
-    output logic                               job_fup_done       [JOBS],
-    output logic                               record_waiting     [  NP][ND],
-    output logic                               servo_valid,
+    input  logic                                          job_start          [JOBS],
+    input  wc_sync_job_start_t                            job_start_data,
+    input  logic                                          job_stale          [JOBS],
+    input  wc_sync_pd_state_e                             pd_state           [  NP][ND],
+    input  wc_sync_state_e                                sync_state         [  ND],
+    input  logic                                          ingress_ok         [  ND],
+    input  logic               [         15:0]            held_sequence      [  ND],
+    input  logic               [         15:0]            prev_sequence      [  ND],
+    input  logic               [       ND-1:0][GEN_W-1:0] gen,
+    output logic                                          free_found,
+    output logic               [    JOB_W-1:0]            free_job,
+    output logic                                          any_context_user,
+    output logic                                          fup_job_active,
+    output logic               [       ND-1:0]            domain_sending,
+    output logic               [       ND-1:0]            domain_slot_sending,
+    output logic               [       ND-1:0]            domain_stamping,
+    output logic               [       ND-1:0]            domain_prev_wait,
+    output logic                                          job_previous       [JOBS],
+    output logic                                          job_holds_relay    [JOBS],
+    output logic               [    GEN_W-1:0]            job_gen            [JOBS],
+    output logic               [   PORT_W-1:0]            job_port           [JOBS],
+    output logic               [ DOMAIN_W-1:0]            job_domain         [JOBS],
+    output logic                                          job_record_busy    [JOBS],
+    output logic                                          job_ingress_done   [JOBS],
+    output logic                                          job_stamped        [JOBS],
+    output logic                                          job_port_end       [JOBS],
+    output logic                                          job_slot_sent      [JOBS],
+    output logic                                          job_prepare        [JOBS],
+    output logic               [MAX_PORTS-1:0]            job_prepare_mask   [JOBS],
+    output logic                                          job_fup_done       [JOBS],
+    output logic                                          record_waiting     [  NP][ND],
+    output logic                                          servo_valid,
 
     // Follow_Up terms of the loaded domain
     output logic                    terms_done,
@@ -151,7 +158,7 @@ module wc_sync_jobs
   wc_dur_t                             job_tx_correction[JOBS];
   logic                [         15:0] job_tx_sequence  [JOBS];
   logic                                job_tx_grant     [JOBS];
-  logic                [    GEN_W-1:0] job_gen          [JOBS];
+  logic                                job_record_access[JOBS];
   logic                                job_ctx_held     [JOBS];
   logic                                job_base_write   [JOBS];
   logic                                job_base_final   [JOBS];
@@ -173,6 +180,8 @@ module wc_sync_jobs
     fup_job_active = 1'b0;
     domain_sending = '0;
     domain_slot_sending = '0;
+    domain_stamping = '0;
+    domain_prev_wait = '0;
     for (int j = JOBS - 1; j >= 0; j--) begin
       if (!job_busy[j]) begin
         free_found = 1'b1;
@@ -182,14 +191,25 @@ module wc_sync_jobs
       if (job_busy[j] && job_kind[j] == JOB_FUP) fup_job_active = 1'b1;
       if (job_sending[j]) domain_sending[job_domain[j]] = 1'b1;
       if (job_sending[j] && job_tx_one_step[j]) domain_slot_sending[job_domain[j]] = 1'b1;
+
+      // A job of the previous relay waits in its record write state, without
+      // writing, until the loader brings in its context. Jobs of the current
+      // relay that write or are about to read a record hold off the next Sync.
+      if (job_record_access[j] && !job_stale[j]) begin
+        if (job_previous[j]) domain_prev_wait[job_domain[j]] = 1'b1;
+        else domain_stamping[job_domain[j]] = 1'b1;
+      end
     end
   end
 
-  // Jobs that hold a relay record of their port, when not stale
+  // Jobs that hold a relay record of their port, when not stale. A job of the
+  // previous relay holds no record, since its port's record belongs to the
+  // current relay.
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
-      job_owner[j] = job_busy[j] && !job_stale[j] && job_kind[j] inside {JOB_PORT, JOB_RECORD} &&
-          !job_tx_one_step[j];
+      job_previous[j] = job_gen[j] != gen[job_domain[j]];
+      job_holds_relay[j] = job_kind[j] inside {JOB_PORT, JOB_RECORD} && !job_tx_one_step[j];
+      job_owner[j] = job_busy[j] && !job_stale[j] && job_holds_relay[j] && !job_previous[j];
     end
   end
 
@@ -216,8 +236,8 @@ module wc_sync_jobs
       job_record_busy[j] = 1'b0;
       job_slot_mask[j]   = '0;
       for (int p = 0; p < NP; p++) begin
-        if (job_port[j] == PORT_W'(p) && pd_state[p][job_domain[j]] == PD_BUSY &&
-            !job_tx_one_step[j]) begin
+        if (job_port[j] == PORT_W'(p) && (pd_state[p][job_domain[j]] == PD_BUSY ||
+                                          job_previous[j]) && !job_tx_one_step[j]) begin
           job_record_busy[j] = 1'b1;
         end
         job_slot_mask[j][p] = record_waiting[p][job_domain[j]];
@@ -272,6 +292,8 @@ module wc_sync_jobs
         .port              (job_port[j]),
         .domain            (job_domain[j]),
         .gen               (job_gen[j]),
+        .previous          (job_previous[j]),
+        .record_access     (job_record_access[j]),
         .live              (job_live[j]),
         .stale             (job_stale[j]),
         .uses_context      (job_uses_context[j]),
@@ -284,7 +306,8 @@ module wc_sync_jobs
         .context_base      (context_base),
         .context_rate      (context_rate),
         .context_origin    (context_origin),
-        .origin_word_ok    (ingress_ok[job_domain[j]]),
+        .context_sequence  (context_sequence),
+        .origin_word_ok    (ingress_ok[job_domain[j]] || job_previous[j]),
         .slot_mask         (job_slot_mask[j]),
         .alu_want          (job_alu_want[j]),
         .alu_onestep       (job_alu_onestep[j]),
@@ -416,6 +439,7 @@ module wc_sync_jobs
   wc_tx_body_onestep_t                   tx_slot;
   logic                [  MAX_PORTS-1:0] tx_slot_mask;
   logic                [   DOMAIN_W-1:0] tx_domain;
+  logic                                  tx_previous;
 
   always_comb begin
     tx_valid  = 1'b0;
@@ -442,6 +466,7 @@ module wc_sync_jobs
     tx_time = job_tx_time[0];
     tx_slot = job_tx_slot[0];
     tx_slot_mask = job_tx_mask[0];
+    tx_previous = job_previous[0];
     fup_body.correction = job_tx_correction[0];
     fup_body.sequence_id = job_tx_sequence[0];
     for (int j = 1; j < JOBS; j++) begin
@@ -453,6 +478,7 @@ module wc_sync_jobs
         tx_time = job_tx_time[j];
         tx_slot = job_tx_slot[j];
         tx_slot_mask = job_tx_mask[j];
+        tx_previous = job_previous[j];
         fup_body.correction = job_tx_correction[j];
         fup_body.sequence_id = job_tx_sequence[j];
       end
@@ -477,7 +503,7 @@ module wc_sync_jobs
       // rate over LocalClock, which the loaded context holds as its rate
       if (tx_origin) begin
         fup_body.origin = tx_time;
-        tx.ref_id = held_sequence[tx_domain];
+        tx.ref_id = tx_previous ? prev_sequence[tx_domain] : held_sequence[tx_domain];
       end
       tx.body = TX_BODY_W'(fup_body);
 

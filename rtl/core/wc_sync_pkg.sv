@@ -82,6 +82,23 @@ package wc_sync_pkg;
   localparam int unsigned W2_RATE_LSB = 64;
   localparam int unsigned REC_SEQUENCE_LSB = 94;
   localparam int unsigned REC_GEN_LSB = 110;
+  localparam int unsigned TERMS_ORIGIN_LSB = 96;
+  localparam int unsigned TERMS_SEQUENCE_LSB = 176;
+
+  // Two Syncs of a domain can be relayed at once, so the ingress word and the
+  // terms word come in two banks, picked by the low bit of the generation. The
+  // terms words sit in free space above the Sync ref_id words of wc_msg.
+  localparam logic [CTX_ADDR_W-1:0] CTX_SYNC_TERMS_BASE = 8'd232;
+
+  function automatic logic [CTX_ADDR_W-1:0] ingress_addr(input logic [DOMAIN_W-1:0] domain,
+                                                         input logic bank);
+    return ctx_domain_addr(domain, bank ? 2'd3 : 2'd1);
+  endfunction
+
+  function automatic logic [CTX_ADDR_W-1:0] terms_addr(input logic [DOMAIN_W-1:0] domain,
+                                                       input logic bank);
+    return CTX_SYNC_TERMS_BASE + CTX_ADDR_W'({domain, bank});
+  endfunction
 
   // Sequencer state and the action it takes in a cycle
   typedef enum logic [1:0] {

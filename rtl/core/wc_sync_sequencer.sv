@@ -23,6 +23,11 @@ module wc_sync_sequencer
     input wc_sync_state_e                    sync_state          [  ND],
     input logic              [    GEN_W-1:0] gen                 [  ND],
     input logic                              ingress_ok          [  ND],
+    input logic                              relay_ok            [  ND],
+    input logic                              stamped_any         [  ND],
+    input logic              [       ND-1:0] domain_stamping,
+    input logic              [         15:0] prev_sequence       [  ND],
+    input logic                              prev_sent           [  NP][ND],
     input logic                              one_step_held       [  ND],
     input logic              [MAX_PORTS-1:0] one_step_enable,
     input logic              [  COUNT_W-1:0] count,
@@ -69,11 +74,14 @@ module wc_sync_sequencer
     input  wc_tx_rpt_t rpt,
     output logic       rpt_ready,
     output logic       report_match,
+    output logic       report_previous,
     output logic       report_ends,
 
     output action_e                   action,
     output logic       [DOMAIN_W-1:0] action_domain,
     output logic       [      ND-1:0] domain_reset,
+    output logic       [      ND-1:0] domain_advance,
+    output logic       [      ND-1:0] domain_shift,
     output sequencer_e                sequencer_next,
     output logic                      pair_request,
     output logic                      pair_load,
@@ -104,8 +112,20 @@ module wc_sync_sequencer
   logic                           prepare_wait         [NP][ND];
   logic           [MAX_PORTS-1:0] origin_two_step_mask;
 
-  assign rx_domain = rx.domain;
+  assign rx_domain   = rx.domain;
   assign rx_one_step = rx.msg_type == MSG_SYNC && (rx.flags & FLAG_TWO_STEP) == '0;
+
+  // A paired Sync keeps its relays when the next Sync is taken, once its terms
+  // are written and none of its egress records is stamped, being written or
+  // waiting to be read, because the next Sync's records use the same words
+  logic shift_wait[ND];
+
+  always_comb begin
+    for (int d = 0; d < ND; d++) begin
+      shift_wait[d] = sync_state[d] == SS_PAIRED &&
+          (!relay_ok[d] || stamped_any[d] || domain_stamping[d]);
+    end
+  end
 
   // Ports that send one-step are requested after the prepare, all at once
   assign two_step_mask = eligible_mask[rx_domain] & ~(rx_one_step ? one_step_enable : '0);
@@ -171,7 +191,9 @@ module wc_sync_sequencer
             for (int d = ND - 1; d >= 0; d--) begin
               if (origin_pending[d]) action_domain = DOMAIN_W'(d);
             end
-            if (free_found && txq_free >= 1 && !domain_sending[action_domain]) action = ACT_ORIGIN;
+            if (free_found && txq_free >= 1 && !domain_sending[action_domain] &&
+                !shift_wait[action_domain])
+              action = ACT_ORIGIN;
           end else if (rx_valid) begin
             action_domain = rx_domain;
             if (32'(rx_domain) >= ND) begin
@@ -206,7 +228,7 @@ module wc_sync_sequencer
             end else if (is_sync && !second_look) begin
               // A one-step request of the old relay is taken before its words change
               if (free_found && tmr_free >= 2 && txq_free >= 1 && cnt_free >= 1 &&
-                  !domain_slot_sending[rx_domain])
+                  !domain_slot_sending[rx_domain] && !shift_wait[rx_domain])
                 action = ACT_SYNC;
             end else begin
               if (free_found && tmr_free >= 1 && ingress_ok[rx_domain]) action = ACT_PAIR;
@@ -260,12 +282,18 @@ module wc_sync_sequencer
   assign sequencer_claim = sequencer_start || action == ACT_PAIR;
 
   always_comb begin
-    report_match = 1'b0;
+    logic current_sent;
+    logic previous_sent;
+    current_sent  = 1'b0;
+    previous_sent = 1'b0;
     for (int p = 0; p < NP; p++) begin
-      if (rpt_port == PORT_W'(p) && pd_state[p][rpt_domain] == PD_SENT) report_match = 1'b1;
+      if (rpt_port == PORT_W'(p) && pd_state[p][rpt_domain] == PD_SENT) current_sent = 1'b1;
+      if (rpt_port == PORT_W'(p) && prev_sent[p][rpt_domain]) previous_sent = 1'b1;
     end
-    report_match = report_match && rpt.kind == TXK_SYNC && 32'(rpt_domain) < ND &&
-        rpt.ref_id == held_sequence[rpt_domain];
+    current_sent = current_sent && rpt.ref_id == held_sequence[rpt_domain];
+    previous_sent = previous_sent && rpt.ref_id == prev_sequence[rpt_domain];
+    report_match = (current_sent || previous_sent) && rpt.kind == TXK_SYNC && 32'(rpt_domain) < ND;
+    report_previous = !current_sent;
     // A Sync that left one-step ends its relay without a Follow_Up. The frame's
     // own flag decides, because ONE_STEP_ENABLE may have changed since the
     // request.
@@ -293,8 +321,13 @@ module wc_sync_sequencer
 
   // The prepare of the loaded domain comes ahead of its stamped records
   logic record_prepare;
+  logic context_current;
 
   always_comb begin
+    context_current = 1'b0;
+    for (int d = 0; d < ND; d++) begin
+      if (context_domain == DOMAIN_W'(d) && context_gen == gen[d]) context_current = 1'b1;
+    end
     record_found = 1'b0;
     record_port = '0;
     record_prepare = 1'b0;
@@ -308,7 +341,7 @@ module wc_sync_sequencer
       end
     end
     record_start = ((record_found && context_ready) || (record_prepare && context_paired)) &&
-        context_idle &&
+        context_current && context_idle &&
         free_found && sequencer == SQ_IDLE && !sequencer_claim && !(rpt_valid && rpt_ready);
     prepare_start = record_start && record_prepare;
   end
@@ -333,7 +366,7 @@ module wc_sync_sequencer
       job_start_data.kind = JOB_PORT;
       job_start_data.port = rpt_port;
       job_start_data.domain = rpt_domain;
-      job_start_data.gen = gen[rpt_domain];
+      job_start_data.gen = gen[rpt_domain] - GEN_W'(report_previous);
       job_start_data.sequence_id = rpt.sequence_id;
       job_start_data.raw_ts = rpt.tx_ts;
 
@@ -443,12 +476,21 @@ module wc_sync_sequencer
     end
   end
 
-  // Domains cleared by this step
+  // Domains cleared by this step. A new relay advances the generation, and the
+  // relay before it stays on as the previous one if it was paired. A Follow_Up
+  // timeout ends only the held relay.
   always_comb begin
-    domain_reset = '0;
+    domain_reset   = '0;
+    domain_advance = '0;
+    domain_shift   = '0;
     if (action inside {ACT_CLEAR, ACT_SYNC_TIMEOUT, ACT_SYNC, ACT_ORIGIN} ||
         (action == ACT_FUP_TIMEOUT && sync_state[action_domain] == SS_HELD)) begin
-      domain_reset[action_domain] = 1'b1;
+      domain_reset[action_domain]   = 1'b1;
+      domain_advance[action_domain] = action != ACT_FUP_TIMEOUT;
+    end
+    if (action inside {ACT_SYNC, ACT_ORIGIN} && sync_state[action_domain] == SS_PAIRED) begin
+      domain_reset[action_domain] = 1'b0;
+      domain_shift[action_domain] = 1'b1;
     end
   end
 

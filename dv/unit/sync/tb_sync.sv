@@ -2060,7 +2060,8 @@ module tb_sync;
     end
   endtask
 
-  // Duplicated reports, and one port whose reports come after the next Sync
+  // Duplicated reports, and one port whose reports come after the next Sync is
+  // taken. That port still gets every Follow_Up.
   task automatic test_reports();
     int slave;
     int slow;
@@ -2075,7 +2076,6 @@ module tb_sync;
     msg.report_hold[slow] = 3600;
     wait_cycles(20);
     for (int round = 0; round < 10; round++) begin
-      if (round < 9) forbid_port[port_key(0, next_sequence[0], slow)] = 1'b1;
       relay_round(0);
       wait_cycles(3000);
     end
@@ -2385,16 +2385,18 @@ module tb_sync;
     pause_round();
   endtask
 
-  // Reload that meets a clearing. The loader finishes a reload of domain 0
-  // in the cycle where the next Sync of domain 0 is taken, while domain 1 is
-  // loaded. The reports of that Sync come before its Follow_Up, and every
-  // master port must still get its Follow_Up.
+  // Reload that meets a clearing. Sync A's report of port_a comes after Sync C
+  // has paired, while domain 1 is loaded, so the loader brings A's context back
+  // for it. The last word of that reload returns in the cycle where Sync D, the
+  // one after C, is taken and ends A's relays. Port_a then gets no Follow_Up
+  // for A, and every port gets its Follow_Ups for C and D.
   bit reload_clear_seen = 1'b0;
 
-  // wc_sync internals kept: no port shows which domain is loaded or that a reload waits
+  // wc_sync internals kept: no port shows which relay is loaded or that a reload waits
   always @(posedge clk) begin
-    if (rst_n && dut.loaded.loader.name() == "LD_WAIT" && dut.loaded.loader_got == 3'b111 &&
-        dut.domain_reset[dut.loaded.loader_domain] &&
+    if (rst_n && dut.loaded.loader.name() == "LD_WAIT" && dut.loaded.loader_got == 2'b11 &&
+        dut.domain_advance[dut.loaded.loader_domain] &&
+        dut.loaded.loader_gen != dut.domain_gen[dut.loaded.loader_domain] &&
         dut.context_domain != dut.loaded.loader_domain) begin
       reload_clear_seen = 1'b1;
     end
@@ -2408,6 +2410,7 @@ module tb_sync;
     logic [15:0] sequence_a;
     logic [15:0] sequence_b;
     logic [15:0] sequence_c;
+    logic [15:0] sequence_d;
     quiet_models();
     slave0 = 0;
     slave1 = 1;
@@ -2423,8 +2426,8 @@ module tb_sync;
     relay_round(1);
     pause_round();
 
-    // Domain 0 pairs while its report of port_a is held back
-    msg.report_hold[port_a] = 1500;
+    // A pairs while its report of port_a is held back, then C pairs
+    msg.report_hold[port_a] = 3000;
     sequence_a = next_sequence[0]++;
     send_sync(0, slave0, sequence_a);
     wait_cycles(40);
@@ -2432,6 +2435,12 @@ module tb_sync;
     send_fup(0, slave0, sequence_a);
     wait_rx_idle();
     wait_cycles(200);
+    sequence_c = next_sequence[0]++;
+    send_sync(0, slave0, sequence_c);
+    wait_cycles(100);
+    send_fup(0, slave0, sequence_c);
+    wait_rx_idle();
+    wait_cycles(300);
 
     // Domain 1 pairs and stays loaded
     sequence_b = next_sequence[1]++;
@@ -2442,7 +2451,7 @@ module tb_sync;
     wait_cycles(300);
     if (dut.context_domain != DOMAIN_W'(1)) fail("domain 1 is not loaded");
 
-    // The late report stamps, the loader reloads domain 0 and waits for data
+    // A's late report waits for A's context, and the reload waits for data
     msg.ctx_rsp_hold <= 1'b1;
     step_done = 1'b0;
     fork
@@ -2451,23 +2460,23 @@ module tb_sync;
         step_done = 1'b1;
       end
     join_none
-    wait_for("reload of domain 0", 3000, step_done);
+    wait_for("reload of A's context", 4000, step_done);
     wait_cycles(8);
 
-    // Last word returns in the cycle where the next Sync is taken
+    // Last word returns in the cycle where D is taken
     forbid_port[port_key(0, sequence_a, port_a)] = 1'b1;
     rx_offer_at_once = 1'b1;
     msg.ctx_rsp_hold <= 1'b0;
-    wait_cycles(3);
+    wait_cycles(2);
     @(negedge clk);
-    sequence_c = next_sequence[0]++;
-    send_sync(0, slave0, sequence_c);
+    sequence_d = next_sequence[0]++;
+    send_sync(0, slave0, sequence_d);
     wait_cycles(20);
     rx_offer_at_once = 1'b0;
     if (!reload_clear_seen) fail("reload did not end in the cycle of the clearing");
 
     wait_cycles(300);
-    send_fup(0, slave0, sequence_c);
+    send_fup(0, slave0, sequence_d);
     pause_round();
     relay_round(0);
     relay_round(1);
@@ -2755,6 +2764,176 @@ module tb_sync;
       fail("too few Follow_Ups against a pinned line");
   endtask
 
+  // The next Sync is taken while the Follow_Ups of the paired one are still
+  // being computed, 0 to 150 cycles after its Follow_Up. Every master port
+  // that reported the paired Sync must get its Follow_Up.
+  int unsigned followups_after_next = 0;
+
+  function automatic int followups_since(input int domain, input logic [15:0] ref_id,
+                                         input longint unsigned since);
+    int found;
+    found = 0;
+    foreach (msg.fup_log[i]) begin
+      if (msg.fup_log[i].req.domain == DOMAIN_W'(domain) && msg.fup_log[i].req.ref_id == ref_id &&
+          msg.fup_log[i].cycle > since)
+        found++;
+    end
+    return found;
+  endfunction
+
+  task automatic test_next_sync();
+    int slave;
+    logic [15:0] sequence_b;
+    logic [15:0] sequence_c;
+    longint unsigned taken;
+    slave = 0;
+    set_roles(0, slave, 9);
+    rx_offer_at_once = 1'b1;
+    wait_cycles(20);
+    for (int round = 0; round < 16; round++) begin
+      sequence_b = next_sequence[0]++;
+      send_sync(0, slave, sequence_b);
+      wait_cycles(1350);
+      send_fup(0, slave, sequence_b);
+      while (rx_queue.size() != 0) @(posedge clk);
+      wait_cycles(round * 10);
+      sequence_c = next_sequence[0]++;
+      send_sync(0, slave, sequence_c);
+      while (rx_queue.size() != 0) @(posedge clk);
+      taken = msg.cycle;
+      wait_cycles(1350);
+      send_fup(0, slave, sequence_c);
+      pause_round();
+      followups_after_next += followups_since(0, sequence_b, taken);
+    end
+    rx_offer_at_once = 1'b0;
+    $display("Follow_Ups of a paired Sync sent after the next Sync was taken: %0d",
+             followups_after_next);
+    if (followups_after_next == 0) fail("no Follow_Up was left to send when the next Sync came");
+  endtask
+
+  // One master port reports Sync A only after Sync B has been taken, before B
+  // pairs in some rounds and after it in others. The port must get A's
+  // Follow_Up with A's values.
+  task automatic test_late_report();
+    int slave;
+    int late;
+    int before_pairing;
+    int after_pairing;
+    logic [15:0] sequence_a;
+    logic [15:0] sequence_b;
+    longint unsigned taken;
+    longint unsigned paired;
+    slave = 0;
+    late = 9;
+    set_roles(0, slave, 9);
+    rx_offer_at_once = 1'b1;
+    before_pairing = 0;
+    after_pairing = 0;
+    wait_cycles(20);
+    relay_round(0);
+    pause_round();
+    for (int round = 0; round < 8; round++) begin
+      msg.report_hold[late] = (round % 2 == 0) ? 1500 : 2600;
+      sequence_a = next_sequence[0]++;
+      send_sync(0, slave, sequence_a);
+      wait_cycles(300);
+      send_fup(0, slave, sequence_a);
+      wait_cycles(150);
+      msg.report_hold[late] = 0;
+      wait_cycles(900);
+      sequence_b = next_sequence[0]++;
+      send_sync(0, slave, sequence_b);
+      while (rx_queue.size() != 0) @(posedge clk);
+      taken = msg.cycle;
+      wait_cycles(300);
+      send_fup(0, slave, sequence_b);
+      while (rx_queue.size() != 0) @(posedge clk);
+      paired = msg.cycle;
+      pause_round();
+      foreach (msg.fup_log[i]) begin
+        if (msg.fup_log[i].req.domain == '0 && msg.fup_log[i].req.ref_id == sequence_a &&
+            msg.fup_log[i].req.port_mask[late]) begin
+          if (msg.fup_log[i].cycle > paired) after_pairing++;
+          else if (msg.fup_log[i].cycle > taken) before_pairing++;
+        end
+      end
+    end
+    rx_offer_at_once = 1'b0;
+    $display("late Follow_Ups: %0d before the next pairing, %0d after it", before_pairing,
+             after_pairing);
+    if (before_pairing == 0 || after_pairing == 0) fail("a late report case was not reached");
+  endtask
+
+  // A receipt or Follow_Up timeout of the Sync before fires while the timer
+  // restart of the Sync just taken waits for tmr_set_ready. The event belongs
+  // to the old deadline, so the new Sync is neither withdrawn nor abandoned.
+  bit window_open = 1'b0;
+  wc_tmr_kind_e window_kind;
+  int unsigned window_events = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && window_open) begin
+      if (tmr_valid && tmr.domain == '0 && tmr.kind == window_kind) window_events++;
+      if (tmr_set_valid && tmr_set_ready && tmr_set.domain == '0 && tmr_set.kind == window_kind)
+        window_open = 1'b0;
+    end
+  end
+
+  task automatic take_in_window(input int timer, input logic [15:0] sequence_id);
+    longint unsigned deadline;
+    if (!msg.timer_armed[timer][0]) fail("timer of the Sync before is not running");
+    deadline = msg.timer_due[timer][0];
+    while (msg.cycle + 40 < deadline) @(posedge clk);
+    msg.tmr_ready_percent = 0;
+    wait_cycles(20);
+    send_sync(0, slave_of(0), sequence_id);
+    while (rx_queue.size() != 0) @(posedge clk);
+    if (msg.cycle >= deadline) fail("the new Sync was taken after the old deadline");
+    window_kind = (timer == 1) ? TMR_FUP_TIMEOUT : TMR_SYNC_RX_TIMEOUT;
+    window_open = 1'b1;
+    wait_cycles(60);
+    msg.sync_timeout_cycles = 40000;
+    msg.fup_timeout_cycles = 6000;
+    msg.tmr_ready_percent = 70;
+    wait_cycles(20);
+    if (window_open) fail("timer restart of the new Sync was not taken");
+  endtask
+
+  task automatic test_timeout_window();
+    int slave;
+    logic [15:0] sequence_id;
+    slave = 0;
+    set_roles(0, slave, 6);
+    rx_offer_at_once = 1'b1;
+    wait_cycles(20);
+    for (int round = 0; round < 3; round++) begin
+      // Receipt timeout of a paired Sync
+      msg.sync_timeout_cycles = 3000;
+      relay_round(0, 200);
+      wait_rx_idle();
+      sequence_id = next_sequence[0]++;
+      take_in_window(0, sequence_id);
+      wait_cycles(200);
+      send_fup(0, slave, sequence_id);
+      pause_round();
+
+      // Follow_Up timeout of a held Sync, replaced by the next one
+      msg.fup_timeout_cycles = 2000;
+      send_sync(0, slave, next_sequence[0]++);
+      expected_reason[RSN_REPLACED]++;
+      wait_rx_idle();
+      sequence_id = next_sequence[0]++;
+      take_in_window(1, sequence_id);
+      wait_cycles(200);
+      send_fup(0, slave, sequence_id);
+      pause_round();
+    end
+    rx_offer_at_once = 1'b0;
+    $display("timer events of an old deadline after a new Sync was taken: %0d", window_events);
+    if (window_events == 0) fail("no timer event came while the restart waited");
+  endtask
+
   task automatic run_test(input string name);
     $display("test %s", name);
     case (name)
@@ -2780,6 +2959,9 @@ module tb_sync;
       "origin": test_origin();
       "origin_edges": test_origin_edges();
       "origin_anchor": test_origin_anchor();
+      "next_sync": test_next_sync();
+      "late_report": test_late_report();
+      "timeout_window": test_timeout_window();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
