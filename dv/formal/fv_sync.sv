@@ -45,6 +45,7 @@ module fv_sync
   localparam int unsigned REC_SEQUENCE_LSB = 94;
   localparam int unsigned REC_GEN_LSB = 110;
   localparam int unsigned W0_SEQUENCE_LSB = 224;
+  localparam int unsigned TERMS_SEQUENCE_LSB = 176;
 
   wc_regs_t regs;
   assign regs = '0;
@@ -112,7 +113,10 @@ module fv_sync
   logic [1:0] context_gen;
   logic [2:0] loader_state;
   logic [1:0] loader_gen;
-  logic [2:0] loader_got;
+  logic [1:0] loader_got;
+  logic [ND-1:0] prev_valid;
+  logic [ND-1:0][15:0] prev_sequence;
+  logic [NP-1:0][ND-1:0] prev_sent;
   logic [ND-1:0] relay_ok;
   logic              [         1:0]                    dest_read_ptr;
   logic              [         1:0]                    dest_write_ptr;
@@ -204,6 +208,9 @@ module fv_sync
       .loader_state     (loader_state),
       .loader_gen       (loader_gen),
       .loader_got       (loader_got),
+      .prev_valid       (prev_valid),
+      .prev_sequence    (prev_sequence),
+      .prev_sent        (prev_sent),
       .relay_ok         (relay_ok),
       .dest_read_ptr    (dest_read_ptr),
       .dest_write_ptr   (dest_write_ptr),
@@ -258,6 +265,7 @@ module fv_sync
   logic [15:0] record_sequence[NP][ND];
   logic [1:0] record_gen[NP][ND];
   logic [15:0] upstream_sequence[ND];
+  logic [15:0] terms_sequence[ND][2];
   logic record_written[NP][ND];
   logic read_pending;
   logic [CTX_ADDR_W-1:0] read_addr;
@@ -294,6 +302,11 @@ module fv_sync
         if (ctx.addr == ctx_domain_addr(DOMAIN_W'(d), 2'd0)) begin
           upstream_sequence[d] <= ctx.wdata[W0_SEQUENCE_LSB+:16];
         end
+        for (int b = 0; b < 2; b++) begin
+          if (ctx.addr == terms_addr(DOMAIN_W'(d), b[0])) begin
+            terms_sequence[d][b] <= ctx.wdata[TERMS_SEQUENCE_LSB+:16];
+          end
+        end
       end
     end
   end
@@ -309,6 +322,11 @@ module fv_sync
       end
       if (read_addr == ctx_domain_addr(DOMAIN_W'(d), 2'd0)) begin
         ctx_rsp.rdata[W0_SEQUENCE_LSB+:16] = upstream_sequence[d];
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (read_addr == terms_addr(DOMAIN_W'(d), b[0])) begin
+          ctx_rsp.rdata[TERMS_SEQUENCE_LSB+:16] = terms_sequence[d][b];
+        end
       end
     end
   end
@@ -470,11 +488,14 @@ module fv_sync
       2'(JOB_PORT): return state < JS_INGRESS_WRITE || state == JS_RECORD_WRITE || chain;
       2'(JOB_RECORD):
       return state == JS_IDLE || state == JS_RECORD_READ || state == JS_RECORD_WAIT || chain;
-      default: return state == JS_IDLE || (state >= JS_LOOKUP && state <= JS_BASE_WRITE);
+      default:
+      return state == JS_IDLE || state == JS_INGRESS_WRITE ||
+          (state >= JS_LOOKUP && state <= JS_BASE_WRITE);
     endcase
   endfunction
 
   logic [JOBS-1:0] owner;
+  logic [JOBS-1:0] previous;
   logic [JOBS-1:0] dropping;
   logic [JOBS-1:0] owner_ok;
   logic owners_apart;
@@ -503,6 +524,7 @@ module fv_sync
     for (int p = 0; p < NP; p++) begin
       for (int d = 0; d < ND; d++) begin
         if (pd_state[p][d] == PD_STAMPED && !record_written[p][d]) stamped_ok = 1'b0;
+        if (prev_sent[p][d] && !prev_valid[d]) stamped_ok = 1'b0;
       end
     end
     for (int j = 0; j < JOBS; j++) begin
@@ -511,7 +533,8 @@ module fv_sync
       state_ok[j] = state_fits(job_kind[j], job_state[j]);
       port_ok[j] = job_state[j] == JS_IDLE || !relay_job ||
           (32'(job_port[j]) < NP && 32'(job_domain[j]) < ND);
-      owner[j] = relay_job && job_state[j] != JS_IDLE && !job_stale[j];
+      previous[j] = job_gen[j] != gen[job_domain[j]];
+      owner[j] = relay_job && job_state[j] != JS_IDLE && !job_stale[j] && !previous[j];
       dropping[j] = job_stale[j] && job_state[j] >= JS_TDIFF && job_state[j] <= JS_TX_CHECK;
       carrier[j] = relay_job && job_port[j] == watch_port && job_domain[j] == watch_domain &&
           job_sequence[j] == watch_sequence && !dropping[j] &&
@@ -524,7 +547,14 @@ module fv_sync
           pd_state[watch_port][watch_domain] == PD_BUSY;
       owner_ok[j] = (!owner[j] || pd_state[job_port[j]][job_domain[j]] inside {PD_IDLE, PD_BUSY}) &&
           (job_state[j] == JS_IDLE || (32'(job_domain[j]) < ND &&
-                                       (job_stale[j] || job_gen[j] == gen[job_domain[j]])));
+                                       (job_stale[j] || job_gen[j] == gen[job_domain[j]] ||
+                                        (relay_job && !job_one_step[j] &&
+                                         prev_valid[job_domain[j]] &&
+                                         job_gen[j] == gen[job_domain[j]] - 2'd1)))) &&
+          // a job of the previous relay never writes a record and holds no other state
+          (job_stale[j] || !previous[j] || job_state[j] == JS_IDLE ||
+           (relay_job && job_state[j] != JS_RECORD_READ &&
+            !(ctx_locked && ctx_locked_source == 3'(j + 2) && job_state[j] == JS_RECORD_WRITE)));
       record_ok[j] = !(job_kind[j] == 2'(JOB_RECORD) &&
           (job_state[j] == JS_RECORD_READ || job_state[j] == JS_RECORD_WAIT)) ||
           record_written[job_port[j]][job_domain[j]];
@@ -535,7 +565,9 @@ module fv_sync
     for (int d = 0; d < ND; d++) begin
       records_idle[d] = 1'b1;
       none_sending[d] = 1'b1;
-      for (int p = 0; p < NP; p++) if (pd_state[p][d] != PD_IDLE) records_idle[d] = 1'b0;
+      for (int p = 0; p < NP; p++) begin
+        if (pd_state[p][d] != PD_IDLE || prev_sent[p][d]) records_idle[d] = 1'b0;
+      end
       for (int j = 0; j < JOBS; j++) begin
         if (job_state[j] == JS_TX && job_domain[j] == DOMAIN_W'(d)) none_sending[d] = 1'b0;
       end
@@ -610,7 +642,8 @@ module fv_sync
   assert property (@(posedge clk) !rst_n || (stamped_ok && &record_ok));
   l_abandoned :
   assert property (@(posedge clk) !rst_n || !((abandoned[0] && !(records_idle[0] &&
-      none_sending[0])) || (abandoned[1] && !(records_idle[1] && none_sending[1]))));
+      none_sending[0] && !prev_valid[0])) || (abandoned[1] && !(records_idle[1] &&
+      none_sending[1] && !prev_valid[1]))));
   l_reported :
   assert property (@(posedge clk) !rst_n || watch_reported || (carrier == '0 && !watch_record));
   l_owner :
@@ -631,9 +664,10 @@ module fv_sync
   // Trial lemma: the loaded context of a sending relay is its own
   localparam logic [2:0] LD_IDLE = 3'd0;
   localparam logic [2:0] LD_DRAIN = 3'd1;
-  localparam logic [2:0] LD_WAIT = 3'd7;
+  localparam logic [2:0] LD_WAIT = 3'd6;
   logic [9:0] ctx_own;
   always_comb begin
+    logic stale_write;
     ctx_own = '1;
     // a) the chain of a watched relay runs on the watched upstream Sync
     for (int j = 0; j < JOBS; j++) begin
@@ -643,15 +677,19 @@ module fv_sync
       end
       // b) current holders before the chain belong to the held Sync
       if (carrier[j] && !job_stale[j] && job_state[j] < JS_TDIFF &&
-          held_sequence[watch_domain] != watch_ref) ctx_own[1] = 1'b0;
+          (previous[j] ? prev_sequence[watch_domain] : held_sequence[watch_domain]) != watch_ref)
+        ctx_own[1] = 1'b0;
       if (reading[j] && held_sequence[watch_domain] != watch_ref) ctx_own[1] = 1'b0;
-      // c) a stale record write is on the port and no record of it is stamped
-      if (job_stale[j] && job_state[j] == JS_RECORD_WRITE &&
-          pd_state[job_port[j]][job_domain[j]] == PD_STAMPED) ctx_own[2] = 1'b0;
-      if (job_stale[j] && job_state[j] == JS_RECORD_WRITE && context_ready &&
-          context_domain == job_domain[j]) ctx_own[2] = 1'b0;
+      // c) a stale record write is on the port and no record of it is stamped.
+      // A job of the previous relay waits in the record write state without
+      // raising its write, and leaves once it is stale.
+      stale_write = job_stale[j] && job_state[j] == JS_RECORD_WRITE && ctx_locked &&
+          ctx_locked_source == 3'(j + 2);
+      if (stale_write && pd_state[job_port[j]][job_domain[j]] == PD_STAMPED) ctx_own[2] = 1'b0;
+      if (stale_write && context_ready && context_domain == job_domain[j] &&
+          context_gen == gen[context_domain]) ctx_own[2] = 1'b0;
       for (int k = 0; k < JOBS; k++) begin
-        if (k != j && job_stale[j] && job_state[j] == JS_RECORD_WRITE && !job_stale[k] &&
+        if (k != j && stale_write && !job_stale[k] && !previous[k] &&
             job_port[k] == job_port[j] && job_domain[k] == job_domain[j] &&
             (job_kind[k] == 2'(JOB_PORT) || job_kind[k] == 2'(JOB_RECORD)) &&
             job_state[k] >= JS_RECORD_READ && job_state[k] <= JS_TX)
@@ -660,15 +698,20 @@ module fv_sync
     end
     if (stored && held_sequence[watch_domain] != watch_ref) ctx_own[1] = 1'b0;
     // d) a ready context of the current generation holds the held Sync
-    if (context_ready && (context_gen != gen[context_domain] ||
-        context_sequence != held_sequence[context_domain])) ctx_own[3] = 1'b0;
+    if (context_ready && !(context_gen == gen[context_domain] ?
+        context_sequence == held_sequence[context_domain] :
+        (prev_valid[context_domain] && context_gen == gen[context_domain] - 2'd1 &&
+         context_sequence == prev_sequence[context_domain]))) ctx_own[3] = 1'b0;
     // e) word 0 of a relaying domain holds its upstream sequenceId
     for (int d = 0; d < ND; d++) begin
       if (sync_state[d] == 2'(SS_PAIRED) && upstream_sequence[d] != held_sequence[d])
         ctx_own[4] = 1'b0;
       if (relay_ok[d] && sync_state[d] != 2'(SS_PAIRED)) ctx_own[4] = 1'b0;
+      // the terms word of each live relay's bank holds its upstream sequenceId
+      if (relay_ok[d] && terms_sequence[d][gen[d][0]] != held_sequence[d]) ctx_own[4] = 1'b0;
+      if (prev_valid[d] && terms_sequence[d][!gen[d][0]] != prev_sequence[d]) ctx_own[4] = 1'b0;
       // so a reload never takes the anchor path of a grandmaster domain
-      if (sync_state[d] != 2'(SS_NONE) && !slave_valid[d]) ctx_own[4] = 1'b0;
+      if ((sync_state[d] != 2'(SS_NONE) || prev_valid[d]) && !slave_valid[d]) ctx_own[4] = 1'b0;
     end
     // g) no Follow_Up job runs while the loader reloads
     for (int j = 0; j < JOBS; j++) begin
@@ -698,14 +741,22 @@ module fv_sync
             job_kind[k] == 2'(JOB_FUP) && job_state[k] != JS_IDLE)
           ctx_own[8] = 1'b0;
       end
+      // A Follow_Up job belongs to the current relay, which has no terms yet, or
+      // it was cleared with no previous relay left, so its terms word write can
+      // never land in the bank of a previous relay
+      if (job_kind[j] == 2'(JOB_FUP) && job_state[j] != JS_IDLE &&
+          (relay_ok[job_domain[j]] || (job_stale[j] ? prev_valid[job_domain[j]] :
+                                       (job_gen[j] != gen[job_domain[j]] ||
+                                        sync_state[job_domain[j]] != 2'(SS_PAIRED)))))
+        ctx_own[8] = 1'b0;
     end
     // j) the reload collects its words in order
     if (loader_state >= 3'd2 && context_ready) ctx_own[9] = 1'b0;
     if ((loader_state == LD_DRAIN || loader_state == 3'd4 || loader_state == 3'd2) &&
         read_pending && dest_kind != 2'd0)
       ctx_own[9] = 1'b0;
-    if ((loader_state == 3'd4 && loader_got != '0) || (loader_state == 3'd5 && loader_got[2:1] != '0) ||
-        (loader_state == 3'd6 && loader_got[2]))
+    if ((loader_state == 3'd4 && loader_got != '0) || (loader_state == 3'd5 && loader_got[1]) ||
+        loader_state == 3'd7)
       ctx_own[9] = 1'b0;
     // k) nothing uses the context while it is handed over or reloaded
     for (int j = 0; j < JOBS; j++) begin
@@ -720,18 +771,23 @@ module fv_sync
               (loader_state == LD_IDLE || loader_state == LD_DRAIN)))
           ctx_own[0] = 1'b0;
         if (!job_stale[j] && !(context_gen == job_gen[j] &&
-                               context_sequence == held_sequence[job_domain[j]]))
+                               context_sequence == (previous[j] ? prev_sequence[job_domain[j]] :
+                                                    held_sequence[job_domain[j]])))
           ctx_own[0] = 1'b0;
       end
     end
     // m) the Follow_Up job of a pairing waits for its ingress word
     if (loader_state == 3'd3 && context_ingress_ok) ctx_own[9] = 1'b0;
     for (int j = 0; j < JOBS; j++) begin
-      if (loader_state == 3'd3 && job_state[j] >= 5'd27) ctx_own[9] = 1'b0;
+      if (loader_state == 3'd3 && (job_state[j] >= 5'd27 ||
+          (job_kind[j] == 2'(JOB_FUP) && job_state[j] == JS_INGRESS_WRITE))) ctx_own[9] = 1'b0;
     end
-    // f) a reload that got word 0 of a current generation
-    if (loader_state >= 3'd5 && loader_got[0] && loader_gen == gen[loader_domain] &&
+    // f) a reload that got the terms word of a live relay
+    if (loader_state == LD_WAIT && loader_got[1] && loader_gen == gen[loader_domain] &&
         relay_ok[loader_domain] && context_sequence != held_sequence[loader_domain]) ctx_own[5] = 1'b0;
+    if (loader_state == LD_WAIT && loader_got[1] && loader_gen == gen[loader_domain] - 2'd1 &&
+        prev_valid[loader_domain] && context_sequence != prev_sequence[loader_domain])
+      ctx_own[5] = 1'b0;
   end
 
   l_context :

@@ -90,7 +90,10 @@ module fv_sync_dut
     output logic [         1:0]                    context_gen,
     output logic [         2:0]                    loader_state,
     output logic [         1:0]                    loader_gen,
-    output logic [         2:0]                    loader_got,
+    output logic [         1:0]                    loader_got,
+    output logic [      ND-1:0]                    prev_valid,
+    output logic [      ND-1:0][        15:0]      prev_sequence,
+    output logic [      NP-1:0][      ND-1:0]      prev_sent,
     output logic [      ND-1:0]                    relay_ok,
     output logic [         1:0]                    dest_read_ptr,
     output logic [         1:0]                    dest_write_ptr,
@@ -190,12 +193,15 @@ module fv_sync_dut
     assign gen[d] = dut.control.gen[d];
     assign held_sequence[d] = dut.held_sequence[d];
     assign sync_state[d] = dut.sync_state[d];
+    assign prev_valid[d] = dut.prev_valid[d];
+    assign prev_sequence[d] = dut.prev_sequence[d];
   end
 
   // Relay records
   for (genvar p = 0; p < NP; p++) begin : g_port
     for (genvar d = 0; d < ND; d++) begin : g_domain
-      assign pd_state[p][d] = dut.pd_state[p][d];
+      assign pd_state[p][d]  = dut.pd_state[p][d];
+      assign prev_sent[p][d] = dut.control.prev_sent[p][d];
     end
   end
 
