@@ -835,8 +835,9 @@ Counter events wait in a two-entry queue and timer starts and stops in a
 four-entry queue. A sequencer step is taken only when the queues have room for all that
 the step pushes. Context requests are served in this order: the pairing write
 of word 0, loader reads, then job slots. The loader switches the loaded
-context to another domain only after every job that uses the context has
-finished. While it loads, port jobs stamp their records instead of computing.
+context to another relay only after every job that uses the context has
+finished. While it loads, port jobs of the current relay stamp their records
+instead of computing, and those of the previous relay wait.
 A reload whose last word returns in the cycle where its relay ends (a
 clearing, or, for the previous relay, a new Sync) leaves the context not
 ready. The relay's end has not yet moved the domain's generation in that
