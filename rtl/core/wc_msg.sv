@@ -256,6 +256,7 @@ module wc_msg
       .clk            (clk),
       .rst_n          (rst_n),
       .port_up        (up),
+      .port_role      (port_role),
       .init_done      (init_done),
       .sync_tx_valid  (sync_tx_valid),
       .sync_tx        (sync_tx),
@@ -588,6 +589,11 @@ module wc_msg
       ctx_valid && !ctx_ready |=> ctx_valid && $stable(
       ctx
   ));
+
+  // A one-step Sync is never picked in the cycle its slot is cleared
+  a_pick_keeps_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && pick_job.one_step |-> !slot_clear_vec[pick_job.port]);
 
   a_one_report_target :
   assert property (@(posedge clk) disable iff (!rst_n) !(sync_rpt_valid && pdelay_rpt_valid));

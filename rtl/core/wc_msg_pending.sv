@@ -3,7 +3,9 @@
 // never wait for a port. The ref_id of a Sync request waits in one register
 // until it is written to its domain's ref word. The scheduler picks one flag a cycle, by round robin
 // over ports with a free slot and, within a port, Follow_Ups first. The pick
-// reserves the slot and the record and hands the job to the builder.
+// reserves the slot and the record and hands the job to the builder. A Sync
+// flag is only picked on a master port, and it is withdrawn once its port
+// leaves the master role.
 module wc_msg_pending
   import wc_pkg::*;
   import wc_msg_pkg::*;
@@ -17,6 +19,10 @@ module wc_msg_pending
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  logic     [        NP-1:0]              port_up,
+    // Waiver: roles of the ports and domains beyond NP and ND are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wc_role_vec_t                           port_role,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                   init_done,
     // requests
     input  logic                                   sync_tx_valid,
@@ -185,23 +191,22 @@ module wc_msg_pending
     // a ref_id of another domain still waiting for its write holds a request
     sync_ref_room = sync_tx.cancel || !sync_ref_valid || sync_ref_domain == sync_tx.domain;
     sync_reason_room = sync_evt_valid == '0 || sync_evt_cancel == sync_tx.cancel;
-    // A one-step Sync is applied when its loads start, which waits while a
-    // Sync of its domain for a port of its mask waits for the builder or is
-    // being built, so that each sequenceId read for a slot is the one its
-    // frame is built with. Such Syncs are not picked while it waits (see the
-    // scheduler).
+    // A Sync request that sets flags waits while a Sync of its domain, on any
+    // port, waits for the builder or is being built. That frame still reads
+    // the domain's ref_id, which the request would replace, and for a one-step
+    // request the sequenceId read for each slot must be the one its frame is
+    // built with. Syncs of the domain are not picked while the request is held
+    // (see the scheduler), so the wait is one build at most.
     sync_domain_busy =
-        (job_valid && job.kind == TXK_SYNC && job.domain == sync_tx.domain &&
-         bit_at(NP'(sync_tx.port_mask), job.port)) ||
-        (build_active && build_job.kind == TXK_SYNC && build_job.domain == sync_tx.domain &&
-         bit_at(NP'(sync_tx.port_mask), build_job.port));
+        (job_valid && job.kind == TXK_SYNC && job.domain == sync_tx.domain) ||
+        (build_active && build_job.kind == TXK_SYNC && build_job.domain == sync_tx.domain);
     os_start_ok = sync_tx_valid && init_done && sync_one_step &&
         (sync_event & sync_evt_valid) == '0 && sync_reason_room && sync_ref_room && !sync_domain_busy;
     if (sync_one_step) begin
       sync_accept = os_take;
     end else if (sync_is_sync) begin
       sync_accept = sync_tx_valid && init_done && (sync_event & sync_evt_valid) == '0 &&
-          sync_reason_room && sync_ref_room;
+          sync_reason_room && sync_ref_room && (sync_tx.cancel || !sync_domain_busy);
     end else if (sync_is_fup && sync_port_ok) begin
       sync_accept = sync_write && ram_grant && !pdelay_hold;
     end else begin
@@ -220,6 +225,29 @@ module wc_msg_pending
   always_comb begin
     for (int p = 0; p < NP; p++) begin
       req_ports[p] = (sync_tx.cancel || sync_one_step) ? sync_tx.port_mask[p] : 1'b1;
+    end
+  end
+
+  // Ports that left the master role. The lowest such domain of a port has its
+  // Sync flag withdrawn and counted as replaced, once the port's discard event
+  // is free and no Sync request is applied in the cycle.
+  logic [NP-1:0]               leave;
+  logic [NP-1:0][DOMAIN_W-1:0] leave_domain;
+  logic [NP-1:0]               withdraw;
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      leave[p] = 1'b0;
+      leave_domain[p] = '0;
+      for (int d = ND - 1; d >= 0; d--) begin
+        if (pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(d)] &&
+            port_role[d][p] != ROLE_MASTER) begin
+          leave[p] = 1'b1;
+          leave_domain[p] = DOMAIN_W'(d);
+        end
+      end
+      withdraw[p] = leave[p] && port_up[p] && !sync_apply && !sync_evt_valid[p] &&
+          (sync_evt_valid == '0 || !sync_evt_cancel);
     end
   end
 
@@ -345,6 +373,7 @@ module wc_msg_pending
   logic                               pick_free_slot;
   logic                               pick_one_step;
   logic                               pick_port_found;
+  logic                               os_started;
 
   localparam rec_idx_t [NUM_REC-1:0] SERVICE_ORDER = '{
       rec_idx_t'(REC_PDREQ),
@@ -363,10 +392,18 @@ module wc_msg_pending
   always_comb begin
     for (int p = 0; p < NP; p++) begin
       candidate[p] = pending[p] & record_free[p];
-      // Syncs of a one-step request's domain wait on the ports of its mask,
-      // but for a one-step Sync whose slot has answered
-      if (sync_tx_valid && sync_one_step && sync_tx.port_mask[p] &&
-          !(os_one_step[p] && os_one_step_domain[p] == sync_tx.domain)) begin
+      for (int d = 0; d < ND; d++) begin
+        if (port_role[d][p] != ROLE_MASTER) begin
+          candidate[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(d)] = 1'b0;
+        end
+      end
+      // Syncs of a held Sync request's domain wait on every port, so no Sync
+      // is picked in the cycle a request sets or clears its flag. The
+      // exception is a one-step Sync whose slot answered after the request's
+      // loads started.
+      if (sync_tx_valid && sync_is_sync &&
+          !(sync_one_step && os_started && os_one_step[p] &&
+            os_one_step_domain[p] == sync_tx.domain)) begin
         candidate[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(sync_tx.domain)] = 1'b0;
       end
       eligible[p] = port_up[p] && slot_free[p] && candidate[p] != '0 &&
@@ -409,6 +446,12 @@ module wc_msg_pending
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) os_started <= 1'b0;
+    else if (os_take) os_started <= 1'b0;
+    else if (os_start) os_started <= 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) bmca_turn <= 1'b0;
     else if (bmca_pick) bmca_turn <= 1'b0;
     else if (flag_pick && bmca_wait) bmca_turn <= 1'b1;
@@ -438,8 +481,8 @@ module wc_msg_pending
     end
   end
 
-  // Pending flags; a pick in the same cycle as a new request of the same
-  // record clears the flag, since the job reads the newer body
+  // Pending flags; a Follow_Up or Pdelay pick in the same cycle as a new
+  // request of the same record clears the flag, since the job reads the newer body
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending <= '0;
@@ -471,6 +514,7 @@ module wc_msg_pending
       end
       if (flag_pick) pending[pick_job.port][rec_index(pick_job.kind, pick_job.domain)] <= 1'b0;
       for (int p = 0; p < NP; p++) begin
+        if (withdraw[p]) pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(leave_domain[p])] <= 1'b0;
         if (os_flag_set[p]) pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(os_load_domain)] <= 1'b1;
         if (!port_up[p]) pending[p] <= '0;
       end
@@ -498,6 +542,9 @@ module wc_msg_pending
         if (sync_apply && sync_event[p]) begin
           sync_evt_valid[p]  <= 1'b1;
           sync_evt_cancel <= sync_tx.cancel;
+        end else if (withdraw[p]) begin
+          sync_evt_valid[p]  <= 1'b1;
+          sync_evt_cancel <= 1'b0;
         end else if (sync_evt_ack[p]) begin
           sync_evt_valid[p] <= 1'b0;
         end
@@ -584,6 +631,20 @@ module wc_msg_pending
   )] && record_free[pick_job.port][rec_index(
       pick_job.kind, pick_job.domain
   )]);
+
+  a_sync_pick_master :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_pick && pick_job.kind == TXK_SYNC |-> port_role[pick_job.domain][pick_job.port] ==
+      ROLE_MASTER);
+
+  // a Sync flag is never picked in the cycle a request of its domain changes it
+  a_sync_pick_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_pick && pick_job.kind == TXK_SYNC && sync_apply |-> pick_job.domain != sync_tx.domain);
+
+  a_sync_apply_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_apply && !sync_tx.cancel |-> !sync_domain_busy);
 
   for (genvar p = 0; p < NP; p++) begin : g_check
     a_down_clears :

@@ -232,7 +232,7 @@ module wc_msg_slots
         // behind the load in the shim
         OS_LOAD: clear[p] = (answered[p] && !port_up[p]) || given_up[p];
         // withdrawn or replaced by a Sync request, the port left the master
-        // role, or it went down; a Sync left pending is then sent two-step
+        // role, or it went down
         OS_FLAG:
         clear[p] = !port_up[p] || (req_valid && req_ports[p] && req_domain == domain[p]) ||
             port_role[domain[p]][p] != ROLE_MASTER;
