@@ -199,7 +199,8 @@ module tb_msg;
     regs.announce_receipt_timeout = 8'd3;
     regs.gptp_capable_receipt_timeout = 8'd3;
     regs.follow_up_timeout_log = 8'hFD;
-    port_role = '0;
+    // wc_sync requests Syncs on master ports only
+    for (int d = 0; d < MAX_DOMAINS; d++) for (int p = 0; p < MAX_PORTS; p++) port_role[d][p] = ROLE_MASTER;
     for (int p = 0; p < NP; p++) begin
       port_up[p] = 1'b1;
       for (int d = 0; d < ND; d++) begin
@@ -448,6 +449,9 @@ module tb_msg;
   // reported two-step Syncs: last sequenceId and a count
   logic [15:0] reported_seq[NP][ND];
   int reported_count[NP][ND];
+  // every Sync report, not dropped: its ref_id and sequenceId
+  logic [15:0] sync_rpt_refs[NP][ND][$];
+  logic [15:0] sync_rpt_seqs[NP][ND][$];
   int dropped_sync[NP][ND];
   // frame order log: kind and domain per frame
   int order_log[NP][$];
@@ -1058,6 +1062,8 @@ module tb_msg;
         if (rpt.kind == TXK_SYNC && !rpt.dropped) begin
           reported_seq[rpt.port][rpt.domain] = rpt.sequence_id;
           reported_count[rpt.port][rpt.domain]++;
+          sync_rpt_refs[rpt.port][rpt.domain].push_back(rpt.ref_id);
+          sync_rpt_seqs[rpt.port][rpt.domain].push_back(rpt.sequence_id);
         end
         exp_rpt.delete(key);
       end
@@ -2410,8 +2416,10 @@ module tb_msg;
         shim_busy[p] <= 0;
         shim_release[p] = 0;
       end else if (shim_inflight[p]) begin
-        // the core must hold every bit of the slot until it is answered
-        if (slot[p] !== shim_held[p]) fail($sformatf("port %0d: slot changed during its load", p));
+        // the core must hold every bit of the slot until a load is answered;
+        // a clear carries no slot data
+        if (!shim_clearing[p] && slot[p] !== shim_held[p])
+          fail($sformatf("port %0d: slot changed during its load", p));
         shim_countdown[p]--;
         if (shim_countdown[p] == 0) begin
           shim_inflight[p] = 0;
@@ -2733,9 +2741,10 @@ module tb_msg;
     r = one_step_req(NP'(10'h3FF), dom, 16'h0100, 300);
     one_step_request(r);
     drain();
-    expect_modes("refusals", dom, NP'(10'h3D3), NP'(10'h024), one, two);
+    expect_modes("refusals", dom, NP'(10'h3D3), NP'(10'h004), one, two);
     expect_count("two-step reports, port 2 (one-step off)", two_step_routed[2], 1);
-    expect_count("two-step reports, port 5 (not master)", two_step_routed[5], 1);
+    expect_count("two-step reports, port 5 (not master)", two_step_routed[5], 0);
+    expect_count("Sync withdrawn on port 5 (not master)", cnt_discard[RSN_REPLACED][MSG_SYNC], 1);
     set_port_up(3, 1);
     regs.one_step_enable[2] = 1;
     port_role[dom][5] = ROLE_MASTER;
@@ -2744,7 +2753,7 @@ module tb_msg;
     begin
       int refused;
       refused = irq_refused;
-      send_fup(5, dom, random_fup(reported_seq[5][dom]), 1);
+      send_fup(2, dom, random_fup(reported_seq[2][dom]), 1);
       drain();
       expect_count("Follow_Up of a two-step Sync refused", irq_refused - refused, 0);
     end
@@ -3271,8 +3280,8 @@ module tb_msg;
     check_tx_counts();
   endtask
 
-  // slot_clear when a port leaves the master role with its one-step Sync pending, which then
-  // goes two-step, and at link down after the frame was sent but before its report and
+  // slot_clear when a port leaves the master role with its one-step Sync pending, which is
+  // then withdrawn, and at link down after the frame was sent but before its report and
   // completion came back
   task automatic test_onestep_role();
     int one[NP], two[NP];
@@ -3295,9 +3304,9 @@ module tb_msg;
                  1);
     ready_pct[2] = 100;
     drain();
-    expect_modes("left the master role", 1, '0, NP'(1 << 2), one, two);
-    // the two Syncs that stalled the port also left two-step
-    expect_count("two-step reports of port 2", two_step_routed[2] - two_steps, 3);
+    expect_modes("left the master role", 1, '0, '0, one, two);
+    // only the two Syncs that stalled the port left, two-step
+    expect_count("two-step reports of port 2", two_step_routed[2] - two_steps, 2);
     port_role[1][2] = ROLE_MASTER;
 
     // link down between tlast and the report and completion
@@ -3337,6 +3346,155 @@ module tb_msg;
     expect_modes("after the link came back", 1, NP'(1 << 2), '0, one, two);
     check_slots_released();
     check_tx_counts();
+  endtask
+
+  // Two Syncs of a domain a few builds apart, two-step to ports 0 to 8: the
+  // second request meets the first at every stage (flag pending, job waiting
+  // for the builder, frame being built, frame sent). Every port must relay the
+  // newer Sync exactly once and no Sync twice, and the Follow_Up of the newer
+  // Sync, requested for the first frame that reported it as wc_sync does, must
+  // pass the guard.
+  task automatic test_sync_overlap();
+    logic [NP-1:0] mask;
+    mask = NP'(10'h1FF);
+    load_gm_fields();
+    for (int gap = 0; gap < 48; gap += 3) begin
+      logic [15:0] older, newer;
+      int first[NP];
+      int refused;
+      older = 16'(16'h2000 + 2 * gap);
+      newer = older + 16'd1;
+      for (int p = 0; p < NP; p++) first[p] = sync_rpt_refs[p][0].size();
+      send_sync(mask, 0, older);
+      wait_cycles(gap);
+      send_sync(mask, 0, newer);
+      drain();
+      refused = irq_refused;
+      for (int p = 0; p < 9; p++) begin
+        int newest;
+        newest = -1;
+        for (int i = first[p]; i < sync_rpt_refs[p][0].size(); i++) begin
+          for (int j = first[p]; j < i; j++) begin
+            if (sync_rpt_refs[p][0][j] == sync_rpt_refs[p][0][i])
+              fail($sformatf("gap %0d: port %0d relayed Sync %04x twice (sequenceIds %0d and %0d)",
+                             gap, p, sync_rpt_refs[p][0][i], sync_rpt_seqs[p][0][j],
+                             sync_rpt_seqs[p][0][i]));
+          end
+          if (sync_rpt_refs[p][0][i] == newer && newest < 0) newest = i;
+        end
+        if (newest < 0) fail($sformatf("gap %0d: port %0d did not relay the newer Sync", gap, p));
+        else send_fup(p, 0, random_fup(sync_rpt_seqs[p][0][newest]));
+      end
+      drain();
+      expect_count($sformatf("gap %0d: Follow_Ups refused", gap), irq_refused - refused, 0);
+    end
+    for (int p = 0; p < NP; p++) begin
+      if (fup_bodies[p][0].size() != 0) fail($sformatf("port %0d: a Follow_Up was not sent", p));
+    end
+    check_tx_counts();
+  endtask
+
+  // A port leaves the master role while its Sync waits behind a stalled MAC,
+  // as at a grandmaster change: a one-step Sync whose slot has answered, then
+  // a two-step Sync. The grandmaster change's withdrawal names only the ports
+  // that are still master. Neither Sync may leave the port, and each is counted
+  // as a discard.
+  task automatic test_onestep_leave();
+    int one[NP], two[NP];
+    int clears;
+    int replaced;
+    one_step_setup();
+    regs.one_step_enable = NP'(10'h002);
+
+    // one-step, slot answered
+    stall_port(1);
+    load_one_step_words(1, 16'h0900);
+    snapshot(1, one, two);
+    replaced = cnt_discard[RSN_REPLACED][MSG_SYNC];
+    one_step_request(one_step_req(NP'(10'h003), 1, 16'h0900, 300));
+    wait_cycles(10);
+    clears = slot_clear_pulses[1];
+    port_role[1][1] = ROLE_SLAVE;
+    wait_cycles(3);
+    cancel_sync(NP'(10'h3FD), 1);
+    wait_cycles(5);
+    expect_count("slot_clear when port 1 left the master role", slot_clear_pulses[1] - clears, 1);
+    ready_pct[1] = 100;
+    drain();
+    expect_modes("one-step Sync of a port that left the master role", 1, NP'(10'h000),
+                 NP'(10'h001), one, two);
+    expect_count("Syncs withdrawn from port 1", cnt_discard[RSN_REPLACED][MSG_SYNC] - replaced, 1);
+    port_role[1][1] = ROLE_MASTER;
+
+    // two-step
+    stall_port(4);
+    snapshot(2, one, two);
+    replaced = cnt_discard[RSN_REPLACED][MSG_SYNC];
+    send_sync(NP'(1 << 4), 2, 16'h0901);
+    wait_cycles(10);
+    port_role[2][4] = ROLE_PASSIVE;
+    wait_cycles(10);
+    ready_pct[4] = 100;
+    drain();
+    expect_modes("two-step Sync of a port that left the master role", 2, '0, '0, one, two);
+    expect_count("Syncs withdrawn from port 4", cnt_discard[RSN_REPLACED][MSG_SYNC] - replaced, 1);
+    port_role[2][4] = ROLE_MASTER;
+
+    // both ports send their next Sync
+    load_one_step_words(1, 16'h0902);
+    snapshot(1, one, two);
+    one_step_request(one_step_req(NP'(10'h002), 1, 16'h0902, 300));
+    drain();
+    expect_modes("port 1 master again", 1, NP'(10'h002), '0, one, two);
+    check_slots_released();
+    check_tx_counts();
+    one_step_tshark();
+  endtask
+
+  // The withdrawal of a domain arrives k cycles after a port's one-step slot
+  // answered, for k around the cycle in which its flag is picked. Whatever k,
+  // the Sync is either sent, one-step with its slot, or withdrawn and counted,
+  // never both, and the shim never falls back, since a withdrawn Sync gets no
+  // Follow_Up.
+  task automatic test_onestep_cancel_pick();
+    int p;
+    one_step_setup();
+    p = 6;
+    for (int k = 0; k < 6; k++) begin
+      int one[NP], two[NP];
+      int withdrawn, fallbacks;
+      wc_tx_req_t r;
+      load_one_step_words(3, 16'(16'h0A00 + k));
+      snapshot(3, one, two);
+      withdrawn = cnt_discard[RSN_SYNC_TIMEOUT][MSG_SYNC];
+      fallbacks = shim_fallbacks[p];
+      r = one_step_req(NP'(1 << p), 3, 16'(16'h0A00 + k), 300);
+      wait (!sync_busy);
+      sync_busy = 1;
+      @(negedge clk);
+      sync_tx = r;
+      `TB_MSG_OFFER(sync_tx_valid, sync_tx_ready)
+      sync_refs[3].push_back(r.ref_id);
+      sync_ref_cycles[3].push_back(cyc);
+      repeat (k) @(negedge clk);
+      r = '0;
+      r.port_mask = MAX_PORTS'(1 << p);
+      r.domain = DOMAIN_W'(3);
+      r.kind = TXK_SYNC;
+      r.cancel = 1;
+      sync_tx = r;
+      `TB_MSG_OFFER(sync_tx_valid, sync_tx_ready)
+      sync_busy = 0;
+      drain();
+      expect_count($sformatf("k %0d: Syncs sent or withdrawn", k),
+                   one_step_frames[p][3] - one[p] + two_step_frames[p][3] - two[p] +
+                   cnt_discard[RSN_SYNC_TIMEOUT][MSG_SYNC] - withdrawn, 1);
+      expect_count($sformatf("k %0d: two-step Syncs", k), two_step_frames[p][3] - two[p], 0);
+      expect_count($sformatf("k %0d: shim fallbacks", k), shim_fallbacks[p] - fallbacks, 0);
+    end
+    check_slots_released();
+    check_tx_counts();
+    one_step_tshark();
   endtask
 
   // Requests of a kind the channel does not carry or for a port that is down, a Follow_Up
@@ -3437,6 +3595,9 @@ module tb_msg;
       "onestep_bad": test_onestep_bad();
       "onestep_role": test_onestep_role();
       "refusals": test_refusals();
+      "sync_overlap": test_sync_overlap();
+      "onestep_leave": test_onestep_leave();
+      "onestep_cancel_pick": test_onestep_cancel_pick();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     wait_cycles(20);
