@@ -39,12 +39,13 @@ the unit interfaces, and a request is taken in the cycle where ready is high.
        on every other port; stores ``ref_id`` as the domain's Sync ref_id
      - same cycle, unless a port that would count a discard still holds its
        previous Sync discard event, a held Sync discard has the other reason
-       (the ports share one reason), or the ref_id of another domain's Sync
-       request still waits for its write
+       (the ports share one reason), the ref_id of another domain's Sync
+       request still waits for its write, or a Sync of the domain on any port
+       waits for the builder or is being built
    * - ``wc_sync``, ``TXK_SYNC``, ``cancel`` = 1
      - ``port_mask``
      - clears the Sync flags of the domain on the masked ports
-     - as above
+     - as above, but a Sync of the domain in the builder does not hold it
    * - ``wc_sync``, ``TXK_SYNC``, one-step body
      - every port of ``port_mask``
      - loads the slots of the ports that can take one, sets the Sync flag of
@@ -105,7 +106,14 @@ a few cycles when two domains' Syncs arrive back to back.
 A request for a flag whose frame has been picked but not yet fully built waits,
 because the builder is still reading that body. Once the frame is built, a new
 request of the same port, kind and domain is taken and simply sets the flag
-again.
+again. The body of a Sync is its domain's ref_id, which every port reads, so
+a Sync request that sets flags waits while a Sync of its domain on any port
+waits for the builder or is being built. It waits for one build at most,
+because no Sync of the domain is picked while the request is held (see
+Scheduling). For example, with two Syncs of domain 0 relayed to ports 0 to 8
+about 30 cycles apart, the second request finds port 7's frame of the first
+being built and waits for it. Ports 0 to 7 then send both Syncs, each with its
+own ref_id, and port 8, whose flag was still pending, sends only the second.
 
 Replacement and withdrawal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -121,13 +129,26 @@ of its domain, and a port left out of that request has stopped being a master
 port of the domain. A request with ``cancel`` set withdraws the pending Syncs of
 its mask, each counted with reason ``RSN_SYNC_TIMEOUT``. ``wc_sync`` sends it at
 the Sync receipt timeout, which is how a pending Sync is withdrawn (DR-1). A
-picked frame is never withdrawn.
+picked frame is never withdrawn. No Sync flag is picked while a Sync request
+of its domain is held, so a pick never meets a withdrawal or replacement of
+the same flag.
+
+A Sync is only sent on a master port of its domain (``port_role``). A Sync
+flag of a port that is not ``ROLE_MASTER`` is never picked, and it is
+withdrawn and counted as ``RSN_REPLACED`` as soon as the port's Sync discard
+event is free and no Sync request is taken in that cycle, lowest domain first.
+This covers a port that leaves the master role while its Sync waits behind a
+full MAC, for example at a grandmaster change, where the withdrawal from
+``wc_sync`` names only the ports that are still master.
 
 Scheduling
 ----------
 
 A port is eligible when it is up, one of its two slots is free, and at least
-one of its flags is set whose record is free. Among eligible ports the
+one of its flags is set whose record is free. A Sync flag also needs the port
+to be a master port of its domain, and it is skipped while a Sync request of
+its domain is held on ``sync_tx``. The one exception is a one-step Sync whose
+slot has answered after its own request's loads started. Among eligible ports the
 scheduler picks by round robin, one pick a cycle, while the builder can take a
 job. Within a port the flags are served in this order:
 
@@ -489,11 +510,13 @@ master ports of the same Sync their own two-step request.
    * - ``(ref_count - count) mod 2^20`` is below 16 or at least 2^19
      - the reference count is too close or already passed
 
-Every port of the mask that is up and not loaded is sent two-step at once.
+Every port of the mask that is up and not loaded is sent two-step at once,
+except a port that is not a master port of the domain, whose flag is withdrawn
+(see Replacement and withdrawal).
 ``count`` is the binary cycle count of ``wc_lclk``. The loads start only when
-no Sync of the request's domain for a port of its mask waits for the builder
-or is being built, and such Syncs are not picked while the request waits, so
-the sequenceId read for a port is the one its frame is built with.
+no Sync of the request's domain waits for the builder or is being built, on
+any port, so the sequenceId read for a port is the one its frame is built
+with.
 
 .. list-table:: Slot of port ``m``
    :header-rows: 1
@@ -557,10 +580,10 @@ given exactly once for a record whose Sync will never reach the shim:
    * - sent, until its report or completion
      - a ``dropped`` completion of the Sync, or the port goes down
 
-A Sync whose flag is left pending when the port leaves the master role is sent
-two-step. A grandmaster change reaches ``wc_msg`` as a withdrawal or a newer
-Sync request from ``wc_sync``. A frame already picked is never withdrawn, and
-it leaves with the correction it was prepared with.
+A Sync whose flag is pending when the port leaves the master role is
+withdrawn and never sent. A grandmaster change reaches ``wc_msg`` as a
+withdrawal or a newer Sync request from ``wc_sync``. A frame already picked is
+never withdrawn, and it leaves with the correction it was prepared with.
 
 The record ends on the port's own report or completion, whichever comes
 first, and on nothing of another port. The ``msg_onestep_held`` unit test
