@@ -365,8 +365,19 @@ As grandmaster the path is ``regs.clock_identity`` alone. When the slave port
 of a domain changes to another port, the domain's path waits: master ports
 send no Announce until an Announce from the new slave port has refreshed the
 path. A change of path is applied only while no Announce of the domain is in a
-transmit slot (``pt_busy[d]`` low), so a frame is built and sent with one path
-and one length.
+transmit slot (``pt_busy[d]`` low) or held as a request for ``wc_msg``, so a
+frame is built and sent with one path and one length. Such a frame or request
+was made before the slave change, and it goes out with the vector and path
+from before it.
+
+After any change of the slave port, to another port or to none, the domain
+also waits until the streamer's view has taken the new path. An Announce
+request that is being prepared when the domain starts to wait is not handed to
+``wc_msg``, and its sequenceId is taken back, so the port's next Announce
+carries it. For example, when B's Announce moves the slave port from port 0 to
+port 9 while an Announce of A is still in a slot of port 3, no Announce of the
+domain is requested until that frame has left and B's next Announce has
+refreshed the path.
 
 ``pt_len[d]`` is ``M`` of the applied path, or 0 for an Announce without the
 TLV. ``wc_msg`` reads beat ``j`` of domain ``d`` with ``pt_rd_*``, and the data

@@ -200,6 +200,17 @@ module wc_bmca
   logic                                        seq_evt_ready;
   logic             [      ND-1:0]             forget;
 
+  // Slave ports of external domains as port_role shows them, one cycle after
+  // their inputs, and their path events
+  logic             [      ND-1:0]             external_q;
+  logic             [      ND-1:0]             ext_slave_valid_q;
+  logic             [      ND-1:0][PORT_W-1:0] ext_slave_q;
+  logic             [      ND-1:0]             ext_event_pending;
+  logic             [      ND-1:0]             seq_path_wait;
+
+  // An external slave change shows in the sequencer with its pending event
+  assign seq_path_wait = path_wait | ext_event_pending;
+
   wc_bmca_seq #(
       .CFG(CFG),
       .rx_msg_t(rx_msg_t),
@@ -213,10 +224,10 @@ module wc_bmca
       .signal_ok         (signal_ok),
       .external          (external),
       .forget            (forget),
-      .ext_slave_valid   (ext_slave_valid),
-      .ext_slave         (ext_slave),
+      .ext_slave_valid   (ext_slave_valid_q),
+      .ext_slave         (ext_slave_q),
       .port_role         (port_role),
-      .path_wait         (path_wait),
+      .path_wait         (seq_path_wait),
       .update_request    (update_request),
       .sync_timeout      (sync_timeout_vec),
       .rx_valid          (rx_valid),
@@ -250,16 +261,12 @@ module wc_bmca
   );
 
   // Slave ports and path events of external domains
-  logic [      ND-1:0]             external_q;
-  logic [      ND-1:0]             ext_slave_valid_q;
-  logic [      ND-1:0][PORT_W-1:0] ext_slave_q;
-  logic [      ND-1:0]             ext_event_pending;
-  logic [      ND-1:0]             ext_gm_change;
-  logic                            path_event;
-  logic [DOMAIN_W-1:0]             path_event_domain;
-  logic                            path_event_self;
-  logic                            ext_event_take;
-  logic [DOMAIN_W-1:0]             ext_event_domain;
+  logic [      ND-1:0] ext_gm_change;
+  logic                path_event;
+  logic [DOMAIN_W-1:0] path_event_domain;
+  logic                path_event_self;
+  logic                ext_event_take;
+  logic [DOMAIN_W-1:0] ext_event_domain;
 
   always_comb begin
     for (int d = 0; d < ND; d++) begin

@@ -54,6 +54,7 @@ module wc_bmca_path
   wc_bmca_path_e [       ND-1:0]             view_mode;
   logic          [       ND-1:0][BANK_W-1:0] view_bank;
   logic          [       ND-1:0][       7:0] view_count;
+  logic          [       ND-1:0]             view_behind;
 
   // Stream being kept, then the kept stream until it is used or replaced
   logic                                      capture;
@@ -222,6 +223,16 @@ module wc_bmca_path
     end
   end
 
+  // The view keeps the old path while busy, so after a slave change Announces
+  // wait until it has moved on, whatever the new mode is
+  logic [ND-1:0] slave_change;
+
+  always_comb begin
+    for (int d = 0; d < ND; d++) begin
+      slave_change[d] = slave_event && slave_event_domain == DOMAIN_W'(d);
+    end
+  end
+
   // Path changes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,6 +242,7 @@ module wc_bmca_path
       view_mode <= {ND{PATH_OWN}};
       view_bank <= '0;
       view_count <= '0;
+      view_behind <= '0;
     end else begin
       if (refresh_valid) begin
         if (refresh.overflow || 32'(refresh.entries) >= BANK_BEATS) begin
@@ -246,6 +258,7 @@ module wc_bmca_path
       if (slave_event) mode[slave_event_domain] <= slave_event_self ? PATH_OWN : PATH_WAIT;
 
       for (int d = 0; d < ND; d++) begin
+        view_behind[d] <= slave_change[d] || (view_behind[d] && busy[d]);
         if (!busy[d]) begin
           view_mode[d]  <= mode[d];
           view_bank[d]  <= bank[d];
@@ -295,7 +308,7 @@ module wc_bmca_path
         PATH_BANK: path_len[d] = view_count[d];
         default:   path_len[d] = 8'd0;
       endcase
-      path_wait[d] = mode[d] == PATH_WAIT;
+      path_wait[d] = mode[d] == PATH_WAIT || view_behind[d];
     end
   end
 

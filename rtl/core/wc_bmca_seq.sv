@@ -224,12 +224,16 @@ module wc_bmca_seq
       .pick_port      (pick_port)
   );
 
+  // Paths that hold off Announces, a domain changing mode included
+  logic [ND-1:0] domain_wait;
+  assign domain_wait = path_wait | forget;
+
   // A picked request that no longer applies is dropped without a frame. Both
   // reads are guarded by the port range.
   logic announce_applies;
   logic signaling_applies;
   assign announce_applies = 32'(pick_port) < NP &&
-      (port_role[pick_domain][pick_port] == ROLE_MASTER && !path_wait[pick_domain]);
+      (port_role[pick_domain][pick_port] == ROLE_MASTER && !domain_wait[pick_domain]);
   assign signaling_applies = 32'(pick_port) < NP && signal_ok[pick_domain][pick_port];
 
   // Slave of a domain in either mode
@@ -424,10 +428,16 @@ module wc_bmca_seq
   logic tx_start;
   logic tx_start_complete;
   logic tx_take_slave;
+  logic tx_drop;
 
   assign tx_start = state == S_TX_SEQ;
   assign tx_start_complete = job_signaling || !has_slave[job_domain];
   assign tx_take_slave = state == S_TX_BODY;
+
+  // The slave port can change while an Announce is prepared. If the path then
+  // waits, the request is not raised and its sequenceId is taken back.
+  assign tx_drop = !job_signaling && domain_wait[job_domain] &&
+      ((tx_start && tx_start_complete) || tx_take_slave);
 
   wc_bmca_request #(
       .tx_req_t(tx_req_t)
@@ -436,12 +446,12 @@ module wc_bmca_seq
       .rst_n         (rst_n),
       .regs          (regs),
       .start         (tx_start),
-      .start_complete(tx_start_complete),
+      .start_complete(tx_start_complete && !tx_drop),
       .port          (job_port),
       .domain        (job_domain),
       .signaling     (job_signaling),
       .sequence_id   (seq_value),
-      .take_slave    (tx_take_slave),
+      .take_slave    (tx_take_slave && !tx_drop),
       .slave_entry   (entry),
       .tx_valid      (tx_valid),
       .tx            (tx),
@@ -472,7 +482,7 @@ module wc_bmca_seq
       refresh_valid <= 1'b0;
       if (restart_valid && restart_ready) restart_valid <= 1'b0;
       if (evt_valid && evt_ready) evt_valid <= 1'b0;
-      if (retry_take) undo_pending <= 1'b1;
+      if (retry_take || tx_drop) undo_pending <= 1'b1;
 
       unique case (state)
         S_INIT: begin
@@ -637,6 +647,8 @@ module wc_bmca_seq
   ));
   a_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rx_ready |-> rx_valid && rx_is_announce);
+  a_dropped_not_raised :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_drop |=> !tx_valid && undo_pending);
   // verilator lint_on SYNCASYNCNET
 `endif
 
