@@ -559,6 +559,13 @@ reset.
    * - ``bmca_path``
      - refresh rule after a slave change, 100, 127, 128 and 180 entries, no TLV,
        a change held off by ``pt_busy``, one slave port in two domains
+   * - ``bmca_path_change``
+     - a better grandmaster's first Announce from 68 cycles before to 169 after
+       the Announce ticks of every master port, some runs with an Announce held
+       in a slot across the change or with the grandmaster lost instead, and the
+       same with the slave port moved by ``DESIRED_ROLE``. Every Announce request
+       carries the path of its own grandmaster, and none of the new grandmaster
+       comes before the refresh
    * - ``bmca_streams``
      - path-trace streams of two slave ports interleaved entry by entry: the
        first is kept and the second port's domain waits for its next Announce

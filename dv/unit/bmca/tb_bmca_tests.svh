@@ -571,6 +571,258 @@
     $display("withdrawals: %0d", withdrawals);
   endtask
 
+  // Slave change against the Announce ticks: a better grandmaster B reaches
+  // port pb while every master port ticks, the Announce of B arriving from 68
+  // cycles before to 169 after a tick. Some runs lose A instead, and this
+  // system becomes grandmaster. The monitor below holds every Announce request
+  // of domain 0 to the path of its own grandmaster.
+  localparam logic [63:0] SWEEP_GM_A = 64'h00A0_0000_0000_00A0;
+  localparam logic [63:0] SWEEP_GM_B = 64'h00B0_0000_0000_00B0;
+  localparam int SWEEP_TICK = 110;
+
+  bit sweep_on = 0;
+  bit sweep_second;
+  bit sweep_refreshed;
+  int sweep_port_b;
+  int sweep_len_b;
+  int sweep_bad;
+  int sweep_a_sent;
+  int sweep_b_sent;
+  int sweep_own_sent;
+  string sweep_first;
+
+  always @(posedge clk) begin
+    if (rst_n && sweep_on) begin
+      if (sweep_second && rx_valid && rx_ready && rx.msg_type == MSG_ANNOUNCE &&
+          32'(rx.port) == sweep_port_b) begin
+        sweep_refreshed <= 1;
+      end
+      if (tx_valid && tx.kind == TXK_ANNOUNCE && tx.domain == '0) begin
+        wc_tx_body_announce_t b;
+        int want;
+        b = wc_tx_body_announce_t'(tx.body);
+        want = -1;
+        if (b.gm_identity == SWEEP_GM_A) want = 3;
+        if (b.gm_identity == SWEEP_GM_B && sweep_refreshed) want = sweep_len_b;
+        if (b.gm_identity == regs.clock_identity) want = 1;
+        if (32'(pt_len[0]) != want) begin
+          if (sweep_bad == 0) begin
+            sweep_first = $sformatf(
+                "port mask %h grandmaster %h stepsRemoved %0d with pt_len %0d%s",
+                tx.port_mask,
+                b.gm_identity,
+                b.steps_removed,
+                pt_len[0],
+                sweep_refreshed ? "" : " before the path refresh"
+            );
+          end
+          sweep_bad++;
+        end
+        if (tx_ready && !tx_retry) begin
+          if (b.gm_identity == SWEEP_GM_A) sweep_a_sent++;
+          if (b.gm_identity == SWEEP_GM_B) sweep_b_sent++;
+          if (b.gm_identity == regs.clock_identity) sweep_own_sent++;
+        end
+      end
+    end
+  end
+
+  // One Announce tick on every port but the slave port of A
+  task automatic tick_masters(input int pa);
+    for (int p = 0; p < NP; p++) begin
+      if (p == pa) continue;
+      @(negedge clk);
+      tmr_valid  = 1;
+      tmr.kind   = TMR_ANNOUNCE_TX;
+      tmr.port   = PORT_W'(p);
+      tmr.domain = '0;
+      tmr.stop   = 0;
+    end
+    @(negedge clk);
+    tmr_valid = 0;
+  endtask
+
+  task automatic path_change_case(input int offset, input int entries, input bit slot_held,
+                                  input bit lose);
+    ann_t a, b;
+    wc_body_announce_t body;
+    wc_rx_msg_t m;
+    logic [63:0] path_b[$];
+    int pa, pb, b_cycle, sent_before;
+    bit done;
+    pa = 0;
+    pb = NP - 1;
+    a = gm_ann(8'd100, SWEEP_GM_A, 1, 64'h0000_0000_0000_0A0A);
+    b = gm_ann(8'd50, SWEEP_GM_B, entries - 1, 64'h0000_0000_0000_0B0B);
+    for (int i = 0; i < entries; i++) path_b.push_back({32'hB0B0_0000, 32'(i)});
+
+    reset_dut();
+    send_announce(pa, 0, a, '{64'hA1, 64'hA2});
+    send_announce(pa, 0, a, '{64'hA1, 64'hA2});
+    sweep_port_b = pb;
+    sweep_len_b = entries + 1;
+    sweep_second = 0;
+    sweep_refreshed = 0;
+    sweep_bad = 0;
+    sent_before = lose ? sweep_own_sent : sweep_b_sent;
+    sweep_on = 1;
+
+    // B's first Announce: port pb is not the slave port, so its stream is not kept
+    body = '0;
+    {body.priority1, body.clock_quality, body.priority2, body.gm_identity} = b.root;
+    body.current_utc_offset = b.utc;
+    body.steps_removed = b.steps;
+    body.time_source = b.time_source;
+    body.path_entries = 8'(entries);
+    m = '0;
+    m.port = PORT_W'(pb);
+    m.domain = '0;
+    m.msg_type = MSG_ANNOUNCE;
+    m.major_sdo_id = 4'h1;
+    m.flags = b.flags;
+    m.source_port_id = b.source;
+    m.body = BODY_W'(body);
+
+    done = 0;
+    b_cycle = 100 + offset;
+    fork
+      begin
+        for (int c = 0; !done; c++) begin
+          if (c % SWEEP_TICK == 100 % SWEEP_TICK) begin
+            tick_masters(pa);
+            c += NP;
+          end else begin
+            @(negedge clk);
+          end
+        end
+      end
+      begin
+        // an Announce of A sits in a slot from before B's first Announce
+        if (slot_held) begin
+          repeat (30) @(negedge clk);
+          pt_busy[0] = 1;
+          b_cycle -= 30;
+        end
+        repeat (b_cycle) @(negedge clk);
+        if (lose) begin
+          pulse_sync_timeout(0);
+        end else begin
+          void'(model_announce(pb, 0, b, entries, 0, 0));
+          offer(m);
+          model_update(0);
+        end
+        // B's next Announce 2 us later refreshes the path
+        repeat (900) @(negedge clk);
+        sweep_second = 1;
+        if (!lose) send_announce(pb, 0, b, path_b);
+        if (slot_held) begin
+          repeat (200) @(negedge clk);
+          pt_busy[0] = 0;
+        end
+        repeat (4 * SWEEP_TICK) @(negedge clk);
+        done = 1;
+      end
+    join
+    repeat (200) @(negedge clk);
+    sweep_on = 0;
+    if ((lose ? sweep_own_sent : sweep_b_sent) == sent_before)
+      fail($sformatf("offset %0d: no Announce of the new grandmaster", offset));
+  endtask
+
+  // The same under external port configuration: the slave port moves from pa to
+  // pb by a DESIRED_ROLE write from 30 cycles before to 60 after a tick
+  task automatic ext_change_case(input int offset, input int entries, input bit lose);
+    wc_regs_t r;
+    ann_t a, b;
+    logic [63:0] path_b[$];
+    int pa, pb, sent_before;
+    bit done;
+    pa = 0;
+    pb = NP - 1;
+    a = gm_ann(8'd100, SWEEP_GM_A, 1, 64'h0000_0000_0000_0A0A);
+    b = gm_ann(8'd50, SWEEP_GM_B, entries - 1, 64'h0000_0000_0000_0B0B);
+    for (int i = 0; i < entries; i++) path_b.push_back({32'hB0B0_0000, 32'(i)});
+
+    reset_dut();
+    r = regs;
+    r.external_port_config[0] = 1'b1;
+    set_regs(r);
+    for (int p = 0; p < NP; p++)
+      write_desired(p, 0, (p == pa || (p == pb && !lose)) ? ROLE_SLAVE : ROLE_MASTER);
+    send_announce(pa, 0, a, '{64'hA1, 64'hA2});
+    send_announce(pa, 0, a, '{64'hA1, 64'hA2});
+    sweep_port_b = pb;
+    sweep_len_b = entries + 1;
+    sweep_second = 0;
+    sweep_refreshed = 0;
+    sweep_bad = 0;
+    sent_before = lose ? sweep_own_sent : sweep_b_sent;
+    sweep_on = 1;
+
+    done = 0;
+    fork
+      begin
+        for (int c = 0; !done; c++) begin
+          if (c % SWEEP_TICK == 100 % SWEEP_TICK) begin
+            tick_masters(pa);
+            c += NP;
+          end else begin
+            @(negedge clk);
+          end
+        end
+      end
+      begin
+        repeat (100 + offset) @(negedge clk);
+        write_desired(pa, 0, ROLE_MASTER);
+        repeat (900) @(negedge clk);
+        sweep_second = 1;
+        if (!lose) send_announce(pb, 0, b, path_b);
+        repeat (4 * SWEEP_TICK) @(negedge clk);
+        done = 1;
+      end
+    join
+    repeat (200) @(negedge clk);
+    sweep_on = 0;
+    if ((lose ? sweep_own_sent : sweep_b_sent) == sent_before)
+      fail($sformatf("external, offset %0d: no Announce of the new grandmaster", offset));
+  endtask
+
+  task automatic test_path_change();
+    int runs, wrong;
+    tx_ready_pct = 20;
+    tx_retry_pct = 10;
+    wrong = 0;
+    sweep_a_sent = 0;
+    sweep_b_sent = 0;
+    sweep_own_sent = 0;
+    runs = 0;
+    for (int offset = -68; offset <= 169; offset++) begin
+      path_change_case(offset, 1 + (offset + 68) % 4, (offset + 68) % 3 == 0,
+                       (offset + 68) % 5 == 4);
+      runs++;
+      if (sweep_bad != 0) begin
+        wrong++;
+        fail($sformatf("offset %0d, %0d entries: %0d request cycles with a wrong path, first %s",
+                       offset, 1 + (offset + 68) % 4, sweep_bad, sweep_first));
+      end
+    end
+    for (int offset = -30; offset <= 60; offset++) begin
+      ext_change_case(offset, 1 + (offset + 30) % 4, (offset + 30) % 3 == 2);
+      runs++;
+      if (sweep_bad != 0) begin
+        wrong++;
+        fail($sformatf("external, offset %0d: %0d request cycles with a wrong path, first %s",
+                       offset, sweep_bad, sweep_first));
+      end
+    end
+    tx_ready_pct = 50;
+    tx_retry_pct = 0;
+    default_regs();
+    $display("path change: %0d runs, %0d with a wrong path, Announces of A %0d, B %0d, own %0d",
+             runs, wrong, sweep_a_sent, sweep_b_sent, sweep_own_sent);
+    reset_dut();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "compare": test_compare();
@@ -590,6 +842,7 @@
       "silent": test_silent();
       "retry": test_retry();
       "withdraw": test_withdraw();
+      "path_change": test_path_change();
       default: fail({"no test named ", name});
     endcase
   endtask
