@@ -341,7 +341,7 @@ repeated), it refreshes the domain's path:
      - ``regs.clock_identity`` alone
    * - 1 to 127 entries, and the kept stream came from this port with exactly that many entries
      - the received entries followed by ``regs.clock_identity`` (``M`` up to 128)
-   * - 128 entries or more
+   * - 128 entries or more (more than 8 in the small build)
      - none: Announce is sent without the path-trace TLV
    * - otherwise (stream dropped or cut)
      - unchanged

@@ -539,7 +539,8 @@ the sequencer then clears the domain as for any slave-port change and
 withdraws the pending Syncs of the master ports (``cancel`` = 1). Reports of
 the last originated Sync that come later find idle records and are ignored.
 A domain that is disabled also drops ``gm_self``, and its ports leave the
-master role, which clears their records.
+master role, which clears their records. A Sync already sent when its domain
+is disabled gets no Follow_Up.
 
 The sequenceIds of the Syncs are those that ``wc_msg`` gives each port and
 domain, so they continue across relay and origination.
