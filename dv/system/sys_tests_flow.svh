@@ -107,7 +107,8 @@ function automatic void put_fup_tlv(input logic [31:0] rate_offset);
   put32(68, rate_offset);
 endfunction
 
-task automatic send_sync(input int p, input logic [15:0] seq, input bit one_step);
+task automatic send_sync(input int p, input logic [15:0] seq, input bit one_step,
+                         input bit wait_done = 1'b1);
   if (one_step) begin
     build_ptp(p, MSG_SYNC, SDO_GPTP, 8'd0, 76, seq, 16'h0008, 60);
     put48(48, UPSTREAM_ORIGIN[79:32]);
@@ -117,20 +118,22 @@ task automatic send_sync(input int p, input logic [15:0] seq, input bit one_step
   end else begin
     build_ptp(p, MSG_SYNC, SDO_GPTP, 8'd0, 44, seq, 16'h0208, 60);
   end
-  rx_send(p, 1'b0, -1, 1'b1);
+  rx_send(p, 1'b0, -1, wait_done);
 endtask
 
-task automatic build_follow_up(input int p, input logic [15:0] seq);
+task automatic build_follow_up(input int p, input logic [15:0] seq,
+                               input logic [79:0] origin = UPSTREAM_ORIGIN);
   build_ptp(p, MSG_FOLLOW_UP, SDO_GPTP, 8'd0, 76, seq, 16'h0008, 60);
-  put48(48, UPSTREAM_ORIGIN[79:32]);
-  put32(54, UPSTREAM_ORIGIN[31:0]);
+  put48(48, origin[79:32]);
+  put32(54, origin[31:0]);
   put64(22, UPSTREAM_CORRECTION);
   put_fup_tlv(32'd0);
 endtask
 
-task automatic send_follow_up(input int p, input logic [15:0] seq);
-  build_follow_up(p, seq);
-  rx_send(p, 1'b0, -1, 1'b1);
+task automatic send_follow_up(input int p, input logic [15:0] seq,
+                              input logic [79:0] origin = UPSTREAM_ORIGIN, input bit wait_done = 1'b1);
+  build_follow_up(p, seq, origin);
+  rx_send(p, 1'b0, -1, wait_done);
 endtask
 
 // Announce from the peer on port p: grandmaster priority1, stepsRemoved and an optional path trace
@@ -243,18 +246,25 @@ localparam int QUIET = 5;
 localparam int DOWN = 6;
 
 // The Follow_Up timeout is 2^-11 s, two timer ticks, so it never fires between a Sync and the
-// Follow_Up that follows it on the line.
+// Follow_Up that follows it on the line. A test may pick another slave port, other master ports
+// and other timeouts.
+localparam logic [NP-1:0] RELAY_MASTERS = NP'((1 << MASTER_G) | (1 << MASTER_X));
+localparam logic [31:0] RELAY_TIMEOUTS = 32'h00F5_0303;
+
 task automatic relay_setup(input logic [NP-1:0] ports, input logic [NP-1:0] peers,
-                           input logic [31:0] increment = FAST_INCREMENT);
-  reg_write(16'h0058, 32'h00F5_0303);
+                           input logic [31:0] increment = FAST_INCREMENT, input int slave = SLAVE,
+                           input logic [NP-1:0] masters = RELAY_MASTERS,
+                           input logic [31:0] timeouts = RELAY_TIMEOUTS);
+  logic [31:0] roles;
+  reg_write(16'h0058, timeouts);
   reg_write(A_EXT_PORT_CFG, 32'h1);
-  reg_write(window(SLAVE, 0, 0), 32'(ROLE_SLAVE));
-  reg_write(window(MASTER_G, 0, 0), 32'(ROLE_MASTER));
-  reg_write(window(MASTER_X, 0, 0), 32'(ROLE_MASTER));
-  reg_write(window(SLAVE, 0, 1), 32'hF4);
+  reg_write(window(slave, 0, 0), 32'(ROLE_SLAVE));
+  for (int p = 0; p < NP; p++) if (masters[p]) reg_write(window(p, 0, 0), 32'(ROLE_MASTER));
+  reg_write(window(slave, 0, 1), 32'hF4);
   flow_bring_up(ports, peers, increment);
-  reg_expect(A_ROLE, 32'((ROLE_SLAVE << (2 * SLAVE)) | (ports[MASTER_G] << (2 * MASTER_G)) |
-                         (ports[MASTER_X] << (2 * MASTER_X))), "ROLE_0 of the relay set-up");
+  roles = 32'(ROLE_SLAVE) << (2 * slave);
+  for (int p = 0; p < NP; p++) if (masters[p] && ports[p]) roles |= 32'(ROLE_MASTER) << (2 * p);
+  reg_expect(A_ROLE, roles, "ROLE_0 of the relay set-up");
 endtask
 
 task automatic test_discards();

@@ -25,6 +25,9 @@ module sys_xgmii_src #(
   logic lane_ctrl[$];
   int first_data_word;
 
+  // Idle lanes after the frame's last word; a test may shorten the gap down to one idle word
+  int idle_lanes = 16;
+
   task automatic push(input logic [7:0] value, input logic ctrl);
     lane_data.push_back(value);
     lane_ctrl.push_back(ctrl);
@@ -53,7 +56,7 @@ module sys_xgmii_src #(
       end
       push(TERMINATE, 1'b1);
       while (lane_data.size() % 8 != 0) push(IDLE, 1'b1);
-      for (int i = 0; i < 16; i++) push(IDLE, 1'b1);
+      for (int i = 0; i < idle_lanes; i++) push(IDLE, 1'b1);
 
       for (int word = 0; word < lane_data.size() / 8; word++) begin
         logic [63:0] data;
@@ -67,6 +70,8 @@ module sys_xgmii_src #(
         @(posedge clk);
         if (word == first_data_word) sfd_time = $realtime;
       end
+      d <= {8{IDLE}};
+      c <= 8'hFF;
       served = served + 1;
     end
   end

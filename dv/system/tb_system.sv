@@ -343,6 +343,11 @@ module tb_system;
   int sink_offers[NP];
   bit sink_in_frame[NP];
   logic [7:0] mac_stage[NP][FRAME_MAX];
+  localparam int MAC_QUEUE = 8;
+  logic [7:0] mac_queue[NP][MAC_QUEUE][FRAME_MAX];
+  int mac_queue_length[NP][MAC_QUEUE];
+  int mac_in[NP];
+  int mac_out[NP];
 
   for (genvar p = 0; p < NP; p++) begin : g_mac
     sys_axis_sink #(
@@ -373,27 +378,44 @@ module tb_system;
         .in_frame(sink_in_frame[p])
     );
 
-    // Frames taken from the stream go out through the shim
+    // Frames taken from the stream go out through the shim in order. Each frame is copied as it
+    // is taken, so frames that arrive while the MAC holds or sends an earlier one wait their turn.
     initial begin
       int taken;
-      int length;
+      int slot;
       taken = 0;
+      mac_in[p] = 0;
       forever begin
         @(posedge clk);
         if (sink_frames[p] == taken) continue;
         taken = sink_frames[p];
         if (!forward[p]) continue;
-        for (int i = 0; i < FRAME_MAX; i++) mac_stage[p][i] = sink_frame[p][i];
-        length = sink_length[p];
+        slot = mac_in[p] % MAC_QUEUE;
+        for (int i = 0; i < FRAME_MAX; i++) mac_queue[p][slot][i] = sink_frame[p][i];
+        mac_queue_length[p][slot] = sink_length[p];
 
         // A MAC fault on request: the next Sync leaves with messageLength 16
-        if (mac_corrupt_length[p] && mac_stage[p][14][3:0] == MSG_SYNC) begin
-          mac_stage[p][16] = 8'h00;
-          mac_stage[p][17] = 8'h10;
+        if (mac_corrupt_length[p] && mac_queue[p][slot][14][3:0] == MSG_SYNC) begin
+          mac_queue[p][slot][16] = 8'h00;
+          mac_queue[p][slot][17] = 8'h10;
           mac_corrupt_length[p] = 1'b0;
         end
+        mac_in[p]++;
+        if (mac_in[p] - mac_out[p] > MAC_QUEUE) $error("port %0d: MAC queue overflow", p);
+      end
+    end
+
+    initial begin
+      int slot;
+      mac_out[p] = 0;
+      forever begin
+        @(posedge clk);
+        if (mac_out[p] == mac_in[p]) continue;
+        slot = mac_out[p] % MAC_QUEUE;
+        for (int i = 0; i < FRAME_MAX; i++) mac_stage[p][i] = mac_queue[p][slot][i];
         while (mac_hold[p]) @(posedge clk);
-        mac_send(p, length);
+        mac_send(p, mac_queue_length[p][slot]);
+        mac_out[p]++;
       end
     end
   end
@@ -618,6 +640,7 @@ module tb_system;
 
   `include "sys_tests.svh"
   `include "sys_tests_flow.svh"
+  `include "sys_tests_relay.svh"
 
   initial begin
     string test;
@@ -718,6 +741,18 @@ module tb_system;
       "windows":
       fork
         test_windows();
+      join
+      "relay_next":
+      fork
+        test_relay_next();
+      join
+      "relay_close":
+      fork
+        test_relay_close();
+      join
+      "relay_timeout":
+      fork
+        test_relay_timeout();
       join
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
