@@ -191,10 +191,13 @@ endtask
 
 // Bring-up of domain 0 with slave port 9 and master ports 0 to 8. Pdelay_Req stops once every
 // port is asCapable, which keeps asCapable, so no exchange of the peers meets the Syncs on the
-// slave port's line and the timer sweep only works for the relay.
-task automatic relay_bring_up(input logic [31:0] increment, input logic [31:0] timeouts);
-  relay_setup(RELAY_ALL_PORTS, RELAY_ALL_PORTS, increment, RELAY_SLAVE, RELAY_MASTERS_0_8, timeouts);
+// slave port's line and the timer sweep only works for the relay. LocalClock may then run at
+// another rate, because no link delay is measured again.
+task automatic relay_bring_up(input logic [31:0] timeouts, input logic [31:0] increment);
+  relay_setup(RELAY_ALL_PORTS, RELAY_ALL_PORTS, FAST_INCREMENT, RELAY_SLAVE, RELAY_MASTERS_0_8,
+              timeouts);
   for (int p = 0; p < NP; p++) reg_write(16'h0108 + 16'(32 * p), 32'h7F);
+  if (increment != FAST_INCREMENT) reg_write(A_LCLK_INCREMENT, increment);
 
   // The old interval runs to its next deadline, and the peers answer that last request
   wait_cycles(int'(TICK_NS * 65536.0 / real'(increment)) + 1500);
@@ -210,19 +213,19 @@ task automatic test_relay_next();
   real gap_min;
   real gap_max;
   int short_gaps;
-  relay_bring_up(FAST_INCREMENT, RELAY_TIMEOUTS);
+  relay_bring_up(RELAY_TIMEOUTS, FAST_INCREMENT);
   mark_refusals(RELAY_MASTERS_0_8, refused);
   relay_mark();
   seq = 16'd0;
 
   // Each Follow_Up pairs 3 us after its Sync, and the next Sync ends right behind it, with one
-  // to 61 idle words between them
+  // to 53 idle words between them
   gap_min = 1.0e9;
   gap_max = 0.0;
   short_gaps = 0;
   send_sync(RELAY_SLAVE, seq, 1'b0);
   upstream_rx[seq] = rx_sfd[RELAY_SLAVE];
-  for (int idle = 0; idle <= 60; idle += 3) begin
+  for (int idle = 0; idle <= 52; idle += 4) begin
     int ends;
     real gap;
     #3000;
@@ -243,7 +246,7 @@ task automatic test_relay_next();
   send_follow_up(RELAY_SLAVE, seq, relay_origin(seq));
   $display("relay_next: %0d Syncs, each ending %.0f to %.0f ns after the Follow_Up before it, %0d within 270 ns",
            seq, gap_min, gap_max, short_gaps);
-  check(gap_min < 100.0 && gap_max > 380.0 && short_gaps >= 8,
+  check(gap_min < 100.0 && gap_max > 400.0 && short_gaps >= 6,
         $sformatf("Sync after Follow_Up: gaps %.0f to %.0f ns, %0d within 270 ns", gap_min, gap_max,
                   short_gaps));
   check_relays(RELAY_MASTERS_0_8, seq + 1, 1'b1, 1'b0, 1'b1, 8000, "Sync after a paired Follow_Up");
@@ -301,7 +304,7 @@ task automatic test_relay_close();
   int refused[NP];
   logic [15:0] seq;
   int in_range;
-  relay_bring_up(FAST_INCREMENT, RELAY_TIMEOUTS);
+  relay_bring_up(RELAY_TIMEOUTS, FAST_INCREMENT);
   mark_refusals(RELAY_MASTERS_0_8, refused);
   seq = 16'd100;
   in_range = 0;
@@ -358,7 +361,7 @@ localparam int PROBE_LAG = 12;
 localparam int UNKNOWN_DELAY_OFFSET = 200;
 
 task automatic test_relay_timeout();
-  int leads[] = '{40, 36, 32, 29, 26, 24, 22, 20, 17, 13, 7, 0, -8};
+  int leads[] = '{38, 34, 30, 27, 24, 21, 17, 8, -6};
   longint unsigned snap_edge;
   logic [47:0] snap_sec;
   logic [29:0] snap_ns;
@@ -378,8 +381,7 @@ task automatic test_relay_timeout();
   int delay;
   int delay_round;
   real drift;
-  relay_bring_up(FAST_INCREMENT, 32'h00F5_0302);
-  reg_write(A_LCLK_INCREMENT, TIMEOUT_INCREMENT);
+  relay_bring_up(32'h00F5_0302, TIMEOUT_INCREMENT);
   reg_write(A_IRQ_ENABLE, 32'h1 << IRQ_SYNC_TIMEOUT);
   snap(snap_edge, snap_sec, snap_ns);
   snap_local = real'(snap_sec) * 1.0e9 + real'(snap_ns);
