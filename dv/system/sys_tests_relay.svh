@@ -189,21 +189,24 @@ task automatic mark_refusals(input logic [NP-1:0] masters, output int refused[NP
   end
 endtask
 
-// Bring-up of domain 0 with slave port 9 and master ports 0 to 8. Pdelay_Req stops once every
-// port is asCapable, which keeps asCapable, so no exchange of the peers meets the Syncs on the
-// slave port's line and the timer sweep only works for the relay. LocalClock may then run at
-// another rate, because no link delay is measured again.
+// Bring-up of domain 0 with slave port 9 and master ports 0 to 8. Pdelay_Req then stops, which
+// keeps asCapable, and the slave port's peer leaves the last request unanswered, so nothing of the
+// peer meets the Syncs on the slave port's line. That exchange is never closed, because no tick
+// follows. LocalClock may then run at another rate, because the slave port's link delay is not
+// measured again.
 task automatic relay_bring_up(input logic [31:0] timeouts, input logic [31:0] increment);
   relay_setup(RELAY_ALL_PORTS, RELAY_ALL_PORTS, FAST_INCREMENT, RELAY_SLAVE, RELAY_MASTERS_0_8,
               timeouts);
+  peer_mode[RELAY_SLAVE] = 1;
   for (int p = 0; p < NP; p++) reg_write(16'h0108 + 16'(32 * p), 32'h7F);
   if (increment != FAST_INCREMENT) reg_write(A_LCLK_INCREMENT, increment);
-
-  // The old interval runs to its next deadline, and the peers answer that last request
-  wait_cycles(int'(TICK_NS * 65536.0 / real'(increment)) + 1500);
-  foreach (peer_on[p]) peer_on[p] = 1'b0;
   reg_expect(A_AS_CAPABLE, 32'(RELAY_ALL_PORTS), "AS_CAPABLE with Pdelay_Req stopped");
   reg_write(A_IRQ_STATUS, 32'h3FFF);
+endtask
+
+task automatic relay_end();
+  foreach (peer_on[p]) peer_on[p] = 1'b0;
+  peer_mode[RELAY_SLAVE] = 0;
 endtask
 
 // A paired Sync followed closely by the next Sync, and a relay held in a MAC across the next Sync
@@ -296,7 +299,7 @@ task automatic test_relay_next();
   end
   check_relays(RELAY_MASTERS_0_8, 4, 1'b1, 1'b0, 1'b1, 8000, "Sync held in the MAC across the next Sync");
   check_no_refusal(RELAY_MASTERS_0_8, refused, "relay_next");
-  foreach (peer_on[p]) peer_on[p] = 1'b0;
+  relay_end();
 endtask
 
 // Two Syncs whose ends are 10.5 to 12.5 XGMII words apart, then the Follow_Up of the second
@@ -347,7 +350,7 @@ task automatic test_relay_close();
   end
   check(in_range == 8, $sformatf("%0d of 8 Sync pairs ended 10 to 12.5 words apart", in_range));
   check_no_refusal(RELAY_MASTERS_0_8, refused, "relay_close");
-  foreach (peer_on[p]) peer_on[p] = 1'b0;
+  relay_end();
 endtask
 
 // One-step Sync B ending around the receipt deadline of the Sync A before it, and each B is the A
@@ -355,13 +358,14 @@ endtask
 // timeout fires when the timer sweep next visits the domain, which is up to one sweep pass after
 // the tick. That delay drifts from tick to tick, so probe rounds, where B ends just after the
 // expected interrupt, measure it, and each test round places B by the last measurement and its
-// drift. After the bring-up LocalClock runs at 240 ns a cycle, so a tick is 1,017 cycles.
+// drift, taking off a sweep pass once the delay has wrapped. After the bring-up LocalClock runs at
+// 240 ns a cycle, so a tick is 1,017 cycles.
 localparam logic [31:0] TIMEOUT_INCREMENT = 32'h00F0_0000;
 localparam int PROBE_LAG = 12;
 localparam int UNKNOWN_DELAY_OFFSET = 200;
 
 task automatic test_relay_timeout();
-  int leads[] = '{38, 34, 30, 27, 24, 21, 17, 8, -6};
+  int leads[] = '{38, 31, 29, 27, 25, 23, 21, 19, 12, -6};
   longint unsigned snap_edge;
   logic [47:0] snap_sec;
   logic [29:0] snap_ns;
@@ -381,6 +385,7 @@ task automatic test_relay_timeout();
   int delay;
   int delay_round;
   real drift;
+  int pass;
   relay_bring_up(32'h00F5_0302, TIMEOUT_INCREMENT);
   reg_write(A_IRQ_ENABLE, 32'h1 << IRQ_SYNC_TIMEOUT);
   snap(snap_edge, snap_sec, snap_ns);
@@ -410,6 +415,7 @@ task automatic test_relay_timeout();
   delay = 0;
   delay_round = 0;
   drift = 0.0;
+  pass = 0;
   for (int round = 0; tests < leads.size(); round++) begin
     longint unsigned boundary;
     longint unsigned end_edge;
@@ -421,6 +427,7 @@ task automatic test_relay_timeout();
     boundary = snap_edge + longint'((real'(tick) * TICK_NS - snap_local) / cycle_ns);
     probe = round < 2 || round[0];
     predicted = delay + int'(drift * real'(round - delay_round));
+    if (pass > 0 && predicted >= pass) predicted -= pass;
     if (!known) offset = UNKNOWN_DELAY_OFFSET;
     else if (probe) offset = predicted + PROBE_LAG;
     else offset = predicted - leads[tests];
@@ -446,9 +453,17 @@ task automatic test_relay_timeout();
       lead = int'(longint'(irq_rise_edge[irq_count]) - longint'(end_edge));
       $display("relay_timeout: %s round %0d, B ends %0d cycles after the tick, IRQ_SYNC_TIMEOUT %0d cycles after the tick (%0d after B)",
                probe ? "probe" : "test", round, longint'(end_edge) - longint'(boundary), seen, lead);
+      // A delay well below the prediction has wrapped to the next sweep pass, which gives the
+      // length of a pass
       if (known && round > delay_round) begin
-        drift = real'(seen - delay) / real'(round - delay_round);
-        if (drift > 30.0 || drift < -30.0) drift = 0.0;
+        int expected;
+        expected = delay + int'(drift * real'(round - delay_round));
+        if (drift > 0.0 && seen < expected - 40) begin
+          if (expected - seen >= 80 && expected - seen <= 300) pass = expected - seen;
+        end else begin
+          drift = real'(seen - delay) / real'(round - delay_round);
+          if (drift > 30.0 || drift < -30.0) drift = 0.0;
+        end
       end
       delay = seen;
       delay_round = round;
@@ -471,5 +486,5 @@ task automatic test_relay_timeout();
                                              probes_seen, probes));
   check_relays(RELAY_MASTERS_0_8, sent, 1'b1, 1'b0, 1'b0, 8000,
                "one-step Sync at the receipt deadline");
-  foreach (peer_on[p]) peer_on[p] = 1'b0;
+  relay_end();
 endtask
