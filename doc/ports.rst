@@ -612,8 +612,8 @@ Report rows are filled in place and hold the lane as one bit.
      - GMII
      - XGMII
    * - Report FIFO with pointers and synchronizers
-     - 250
-     - 250
+     - 253
+     - 253
    * - One-step slot and accumulator
      - 131
      - 150
@@ -621,14 +621,14 @@ Report rows are filled in place and hold the lane as one bit.
      - 65
      - 63
    * - Slot handshake, toggles and core side
-     - 23
      - 24
+     - 25
    * - Count synchronizer and local reset
      - 42
      - 42
    * - Transmit half
-     - 511
-     - 529
+     - 515
+     - 533
    * - Before one-step insertion
      - 355
      - 354
@@ -636,5 +636,5 @@ Report rows are filled in place and hold the lane as one bit.
      - 550
      - 550
 
-In the product build (``make synth``) the ten transmit halves count 5,146
+In the product build (``make synth``) the ten transmit halves count 5,186
 flip-flops, the stand-alone figures above for eight GMII and two XGMII halves.
