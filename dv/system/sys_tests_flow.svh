@@ -107,7 +107,8 @@ function automatic void put_fup_tlv(input logic [31:0] rate_offset);
   put32(68, rate_offset);
 endfunction
 
-task automatic send_sync(input int p, input logic [15:0] seq, input bit one_step);
+task automatic send_sync(input int p, input logic [15:0] seq, input bit one_step,
+                         input bit wait_done = 1'b1);
   if (one_step) begin
     build_ptp(p, MSG_SYNC, SDO_GPTP, 8'd0, 76, seq, 16'h0008, 60);
     put48(48, UPSTREAM_ORIGIN[79:32]);
@@ -117,7 +118,7 @@ task automatic send_sync(input int p, input logic [15:0] seq, input bit one_step
   end else begin
     build_ptp(p, MSG_SYNC, SDO_GPTP, 8'd0, 44, seq, 16'h0208, 60);
   end
-  rx_send(p, 1'b0, -1, 1'b1);
+  rx_send(p, 1'b0, -1, wait_done);
 endtask
 
 task automatic build_follow_up(input int p, input logic [15:0] seq);

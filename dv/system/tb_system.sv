@@ -618,6 +618,7 @@ module tb_system;
 
   `include "sys_tests.svh"
   `include "sys_tests_flow.svh"
+  `include "sys_tests_bmca.svh"
 
   initial begin
     string test;
@@ -718,6 +719,26 @@ module tb_system;
       "windows":
       fork
         test_windows();
+      join
+      "gm_change_gmii":
+      fork
+        test_gm_change_gmii();
+      join
+      "gm_change_xgmii":
+      fork
+        test_gm_change_xgmii();
+      join
+      "path_wait":
+      fork
+        test_path_wait();
+      join
+      "fallback_clear":
+      fork
+        test_fallback_clear();
+      join
+      "trigger_write":
+      fork
+        test_trigger_write();
       join
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
