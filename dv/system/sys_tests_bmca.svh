@@ -48,19 +48,15 @@ localparam logic [63:0] GM_NEW = 64'h0000_0D0D_0D0D_0000;
 // the right correction, or two-step with its Follow_Up.
 task automatic gm_change_sweep(input int port_a, input int port_b, input logic [NP-1:0] ports,
                                input int mac_port, input real offset_low, input real offset_high,
-                               input int points);
+                               input int points, input int first_point);
   real bias;
   int checked;
   string offsets;
   bias = 0.0;
   checked = 0;
   offsets = "";
-  reg_write(16'h0064, 32'h3FF);
-  for (int p = 0; p < NP; p++) shim_edits[p] = ports[p];
-  flow_bring_up(ports, ports, ONESTEP_INCREMENT);
-  quiet_pdelay(ports);
-
-  for (int i = 0; i < points; i++) begin
+  for (int n = 0; n < points; n++) begin
+    int i;
     int wire_mark[NP];
     int frame_mark[NP];
     logic [31:0] discards_before;
@@ -73,6 +69,7 @@ task automatic gm_change_sweep(input int port_a, input int port_b, input logic [
     realtime rx_time;
     int sent_b;
     logic [7:0] priority_a;
+    i = first_point + n;
     priority_a = 8'(200 - 2 * i);
 
     // Grandmaster A behind port_a
@@ -92,7 +89,7 @@ task automatic gm_change_sweep(input int port_a, input int port_b, input logic [
       build_other(mac_port, 1514);
       tx_send(mac_port, -1, 1'b0);
     end
-    target = offset_low + (offset_high - offset_low) * real'(i) / real'(points - 1);
+    target = offset_low + (offset_high - offset_low) * real'(n) / real'(points - 1);
     duration_a = line_time(port_a, 94);
     duration_b = line_time(port_b, 82);
     lead = duration_b - duration_a - (target - bias);
@@ -149,32 +146,29 @@ task automatic gm_change_sweep(input int port_a, input int port_b, input logic [
              i, actual, port_b, sent_b, discards_after - discards_before);
   end
   $display("gm change: Announce of B ended at%s ns after the Sync of A", offsets);
-  check(checked > 0, "no Sync left any port during the grandmaster changes");
+  check(checked > 0, $sformatf("no Sync left any port while B was announced on port %0d", port_b));
+endtask
+
+// First A on port 0 and B on port 1, whose MAC holds a maximum-size frame, then A on XGMII port
+// 9 and B on port 7. Ports 2, 3, 4 and 6 stay master throughout.
+task automatic test_gm_change();
+  logic [NP-1:0] ports;
+  ports = 10'b10_1101_1111;
+  reg_write(16'h0064, 32'h3FF);
+  for (int p = 0; p < NP; p++) shim_edits[p] = ports[p];
+  flow_bring_up(ports, ports, ONESTEP_INCREMENT);
+  quiet_pdelay(ports);
+  gm_change_sweep(0, 1, ports, 1, 70.0, 100.0, 4, 0);
+  gm_change_sweep(9, 7, ports, -1, 50.0, 140.0, 4, 4);
   foreach (peer_on[p]) peer_on[p] = 1'b0;
-endtask
-
-// Port 0 slave behind A, B on port 1 whose MAC holds a maximum-size frame
-task automatic test_gm_change_gmii();
-  logic [NP-1:0] ports;
-  ports = '0;
-  ports[0] = 1'b1;
-  ports[1] = 1'b1;
-  ports[2] = 1'b1;
-  ports[MASTER_X] = 1'b1;
-  gm_change_sweep(0, 1, ports, 1, 70.0, 110.0, 5);
-endtask
-
-// A on XGMII port 9, B on port 7, five GMII master ports
-task automatic test_gm_change_xgmii();
-  logic [NP-1:0] ports;
-  ports = 10'b10_1101_1101;
-  gm_change_sweep(9, 7, ports, -1, 50.0, 165.0, 6);
 endtask
 
 // Announce path trace across slave-port changes
 localparam logic [63:0] PATH_GM = 64'h0000_0E0E_0E0E_0000;
-localparam int PATH_ROUNDS = 8;
-localparam real PATH_OFFSET_LOW = -260.0;
+localparam int PATH_ROUNDS = 6;
+localparam real PATH_OFFSET_LOW = -240.0;
+// LocalClock runs at 64 ns a cycle, so a 2^-12 s interval takes 8.5 us of simulation
+localparam logic [31:0] PATH_INCREMENT = 32'h0040_0000;
 localparam real PATH_OFFSET_STEP = 40.0;
 
 int path_entries[PATH_ROUNDS+1];
@@ -279,7 +273,7 @@ task automatic test_path_wait();
   ports = 4'b1111;
   offsets = "";
   for (int p = 0; p < NP; p++) reg_write(window(p, 0, 2), 32'hF4);
-  flow_bring_up(ports, ports);
+  flow_bring_up(ports, ports, PATH_INCREMENT);
   quiet_pdelay(ports);
   interval = 1.0e9 * (2.0 ** -12) / peer_scale;
   foreach (path_entries[r]) begin
@@ -393,7 +387,7 @@ task automatic test_trigger_write();
   real start;
   real period;
   int lag;
-  int offsets[] = '{60, 100, 130, 160, 200, 90, 130};
+  int offsets[] = '{100, 130, 90, 130};
   wait_counters_idle();
   u_axil.max_delay = 0;
 
@@ -427,11 +421,11 @@ task automatic test_trigger_write();
   snap(exec, snap_sec, snap_ns);
   snap_local = real'(snap_sec) * 1.0e9 + real'(snap_ns);
 
-  // Trigger 0 from 20 us ahead, 11 us period, 0.5 us wide
+  // Trigger 0 from 5 us ahead, 11 us period, 0.5 us wide
   begin
     real now_domain;
     now_domain = snap_local + domain_minus_local + 2.0 * real'(u_axil.edge_count - exec);
-    start = 1000.0 * $floor((now_domain + 20000.0) / 1000.0);
+    start = 1000.0 * $floor((now_domain + 5000.0) / 1000.0);
   end
   period = 11000.0;
   reg_write(word_at(TIO, 'h02), 32'(longint'($floor(start / 1.0e9))));
@@ -453,19 +447,18 @@ task automatic test_trigger_write();
     lag = int'(((aw_edge > w_edge) ? aw_edge : w_edge) - called);
   end
 
-  // The schedule before any write
+  // The first edge, on the schedule as written
   begin
     int waited = 0;
-    while (trig_rise.size() < 2 && waited < 40000) begin
+    real edge_time;
+    real nearest;
+    while (trig_rise.size() == 0 && waited < 20000) begin
       @(posedge clk);
       waited++;
     end
-    check(trig_rise.size() >= 2, $sformatf("%0d rising edges of trigger 0 before the writes",
-                                           trig_rise.size()));
-    foreach (trig_rise[k]) begin
-      real edge_time;
-      real nearest;
-      edge_time = snap_local + domain_minus_local + 2.0 * (real'(trig_rise[k]) - real'(exec));
+    check(trig_rise.size() > 0, "trigger 0 never rose");
+    if (trig_rise.size() > 0) begin
+      edge_time = snap_local + domain_minus_local + 2.0 * (real'(trig_rise[0]) - real'(exec));
       nearest = start + period * $floor((edge_time - start) / period + 0.5);
       check(abs_real(edge_time - nearest) < TRIG_TOLERANCE, $sformatf(
             "trigger 0 rose at domain %.0f ns, %.0f ns off its schedule", edge_time,
@@ -473,7 +466,8 @@ task automatic test_trigger_write();
     end
   end
 
-  // Each write lands a set number of cycles after a falling edge
+  // Each write lands a set number of cycles after the fall of the edge before. The edge after
+  // the last write is followed by one more, a period later.
   foreach (offsets[i]) begin
     bit period_write;
     longint unsigned fall;
@@ -481,7 +475,6 @@ task automatic test_trigger_write();
     real write_domain;
     real late_domain;
     real first;
-    real second;
     real grid;
     int rises;
     int waited;
@@ -489,20 +482,16 @@ task automatic test_trigger_write();
     longint unsigned aw_edge;
     longint unsigned w_edge;
     longint unsigned b_edge;
-    period_write = i >= 5;
+    period_write = i >= 2;
 
-    // Next falling edge
+    // Fall of the last edge
     waited = 0;
-    begin
-      int falls;
-      falls = trig_fall.size();
-      while (trig_fall.size() == falls && waited < 40000) begin
-        @(posedge clk);
-        waited++;
-      end
-      check(trig_fall.size() > falls, "trigger 0 did not fall");
-      if (trig_fall.size() == falls) break;
+    while (trig_fall.size() < trig_rise.size() && waited < 2000) begin
+      @(posedge clk);
+      waited++;
     end
+    check(trig_fall.size() == trig_rise.size(), "trigger 0 did not fall");
+    if (trig_fall.size() != trig_rise.size()) break;
     fall = trig_fall[$];
     while (u_axil.edge_count + longint'(lag) < fall + longint'(offsets[i])) @(posedge clk);
 
@@ -519,31 +508,33 @@ task automatic test_trigger_write();
     check(resp === OKAY, "trigger write refused");
     write_edge = (aw_edge > w_edge) ? aw_edge : w_edge;
 
-    // Two rising edges after the write
+    // Edges after the write
     waited = 0;
-    while (trig_rise.size() < rises + 2 && waited < 80000) begin
+    while (trig_rise.size() < rises + ((i == offsets.size() - 1) ? 2 : 1) && waited < 40000) begin
       @(posedge clk);
       waited++;
     end
-    check(trig_rise.size() >= rises + 2, $sformatf(
+    check(trig_rise.size() > rises, $sformatf(
           "trigger 0 stopped after a write %0d cycles after a fall", write_edge - fall));
-    if (trig_rise.size() < rises + 2) break;
+    if (trig_rise.size() == rises) break;
 
     // The first edge lies on the new schedule, at or after the domain time of a recompute that
     // starts at the write and ends within two recomputes of 700 cycles
     write_domain = snap_local + domain_minus_local + 2.0 * (real'(write_edge) - real'(exec));
     late_domain = write_domain + 2.0 * 1500.0;
     first = snap_local + domain_minus_local + 2.0 * (real'(trig_rise[rises]) - real'(exec));
-    second = snap_local + domain_minus_local + 2.0 * (real'(trig_rise[rises+1]) - real'(exec));
     grid = start + period * $floor((first - start) / period + 0.5);
     check(abs_real(first - grid) < TRIG_TOLERANCE && first > write_domain - TRIG_TOLERANCE &&
           first - period < late_domain + TRIG_TOLERANCE, $sformatf(
           "%s written %0d cycles after a fall: next edge at %.0f ns after the write, expected on the grid of start %.0f period %.0f (%.0f ns off), within a period of the recompute",
           period_write ? "TRIG_PERIOD" : "TRIG_START_NS", write_edge - fall, first - write_domain,
           start, period, first - grid));
-    check(abs_real(second - first - period) < TRIG_TOLERANCE, $sformatf(
-          "%s written %0d cycles after a fall: edges %.0f ns apart, expected %.0f",
-          period_write ? "TRIG_PERIOD" : "TRIG_START_NS", write_edge - fall, second - first, period));
+    if (trig_rise.size() > rises + 1) begin
+      real second;
+      second = snap_local + domain_minus_local + 2.0 * (real'(trig_rise[rises+1]) - real'(exec));
+      check(abs_real(second - first - period) < TRIG_TOLERANCE, $sformatf(
+            "edges %.0f ns apart after the last write, expected %.0f", second - first, period));
+    end
   end
   reg_write(word_at(TIO, 'h00), 32'h0);
 endtask

@@ -720,13 +720,9 @@ module tb_system;
       fork
         test_windows();
       join
-      "gm_change_gmii":
+      "gm_change":
       fork
-        test_gm_change_gmii();
-      join
-      "gm_change_xgmii":
-      fork
-        test_gm_change_xgmii();
+        test_gm_change();
       join
       "path_wait":
       fork
