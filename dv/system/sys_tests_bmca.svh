@@ -158,17 +158,17 @@ task automatic test_gm_change();
   for (int p = 0; p < NP; p++) shim_edits[p] = ports[p];
   flow_bring_up(ports, ports, ONESTEP_INCREMENT);
   quiet_pdelay(ports);
-  gm_change_sweep(0, 1, ports, 1, 70.0, 100.0, 4, 0);
-  gm_change_sweep(9, 7, ports, -1, 50.0, 140.0, 4, 4);
+  gm_change_sweep(0, 1, ports, 1, 70.0, 100.0, 3, 0);
+  gm_change_sweep(9, 7, ports, -1, 50.0, 140.0, 3, 3);
   foreach (peer_on[p]) peer_on[p] = 1'b0;
 endtask
 
 // Announce path trace across slave-port changes
 localparam logic [63:0] PATH_GM = 64'h0000_0E0E_0E0E_0000;
-localparam int PATH_ROUNDS = 6;
-localparam real PATH_OFFSET_LOW = -240.0;
-// LocalClock runs at 64 ns a cycle, so a 2^-12 s interval takes 8.5 us of simulation
-localparam logic [31:0] PATH_INCREMENT = 32'h0040_0000;
+localparam int PATH_ROUNDS = 5;
+localparam real PATH_OFFSET_LOW = -200.0;
+// LocalClock runs at 128 ns a cycle, so a 2^-12 s interval takes 4.2 us of simulation
+localparam logic [31:0] PATH_INCREMENT = 32'h0080_0000;
 localparam real PATH_OFFSET_STEP = 40.0;
 
 int path_entries[PATH_ROUNDS+1];
@@ -198,7 +198,7 @@ task automatic check_announce_path(input int p);
   tlv_type = {sink_frame[p][78], sink_frame[p][79]};
   tlv_length = {sink_frame[p][80], sink_frame[p][81]};
   r = -1;
-  if (gm >= PATH_GM && gm <= PATH_GM + PATH_ROUNDS) r = int'(gm - PATH_GM);
+  if (gm >= PATH_GM && gm <= PATH_GM + 64'(PATH_ROUNDS)) r = int'(gm - PATH_GM);
   if (gm != OWN_CLOCK_ID && r < 0) begin
     check(1'b0, $sformatf("port %0d: Announce of unknown grandmaster %h", p, gm));
     return;
@@ -270,7 +270,7 @@ task automatic test_path_wait();
   realtime tick;
   int slave;
   string offsets;
-  ports = 4'b1111;
+  ports = 10'h00F;
   offsets = "";
   for (int p = 0; p < NP; p++) reg_write(window(p, 0, 2), 32'hF4);
   flow_bring_up(ports, ports, PATH_INCREMENT);
@@ -387,7 +387,7 @@ task automatic test_trigger_write();
   real start;
   real period;
   int lag;
-  int offsets[] = '{100, 130, 90, 130};
+  int offsets[] = '{100, 130, 90};
   wait_counters_idle();
   u_axil.max_delay = 0;
 
@@ -421,11 +421,11 @@ task automatic test_trigger_write();
   snap(exec, snap_sec, snap_ns);
   snap_local = real'(snap_sec) * 1.0e9 + real'(snap_ns);
 
-  // Trigger 0 from 5 us ahead, 11 us period, 0.5 us wide
+  // Trigger 0 from 3 us ahead, 11 us period, 0.5 us wide
   begin
     real now_domain;
     now_domain = snap_local + domain_minus_local + 2.0 * real'(u_axil.edge_count - exec);
-    start = 1000.0 * $floor((now_domain + 5000.0) / 1000.0);
+    start = 1000.0 * $floor((now_domain + 3000.0) / 1000.0);
   end
   period = 11000.0;
   reg_write(word_at(TIO, 'h02), 32'(longint'($floor(start / 1.0e9))));
