@@ -641,6 +641,7 @@ module tb_system;
   `include "sys_tests.svh"
   `include "sys_tests_flow.svh"
   `include "sys_tests_relay.svh"
+  `include "sys_tests_bmca.svh"
 
   initial begin
     string test;
@@ -753,6 +754,22 @@ module tb_system;
       "relay_timeout":
       fork
         test_relay_timeout();
+      join
+      "gm_change":
+      fork
+        test_gm_change();
+      join
+      "path_wait":
+      fork
+        test_path_wait();
+      join
+      "fallback_clear":
+      fork
+        test_fallback_clear();
+      join
+      "trigger_write":
+      fork
+        test_trigger_write();
       join
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
