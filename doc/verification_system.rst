@@ -216,6 +216,63 @@ Tests
        every other window register is back at its reset value
      - Unit register windows, Domain clocks: Registers, Time I/O: Registers,
        Event capture
+   * - ``sys_relay_next``
+     - Domain 0 with slave port 9 and master ports 0 to 8. Fourteen paired
+       Syncs, each next Sync ending 70 to 400 ns after the Follow_Up before
+       it. Then the relay of a Sync held in port 0's MAC until the next Sync
+       has reached that MAC, and until it has paired. Every port sends each
+       Sync once, and each Sync that left two-step gets exactly one Follow_Up,
+       matched by sequenceId, with its correction against the residence at the
+       pins. No Follow_Up is discarded, and ``IRQ_FUP_REFUSED`` and
+       ``IRQ_NO_RECORD`` stay clear
+     - Sync relay: Consecutive Syncs, Relay records, Interface: Requests that
+       meet
+   * - ``sys_relay_close``
+     - Two Syncs ending 10.5 to 12.5 XGMII words apart, in eight lane and gap
+       combinations, then the Follow_Up of the second. Each master port sends
+       at most two Syncs, its last one gets exactly one Follow_Up and an
+       earlier one none, no Follow_Up is discarded and ``IRQ_FUP_REFUSED``
+       stays clear
+     - Sync relay: Pairing, Transmit side: Requests
+   * - ``sys_relay_timeout``
+     - syncReceiptTimeout 2 at 2^-12 s. Each one-step Sync ends around the
+       receipt deadline of the one before. Probe rounds measure when
+       ``IRQ_SYNC_TIMEOUT`` comes after the tick, and ten test rounds place the
+       Sync 38 cycles before to 6 after it. Every Sync is relayed once on every
+       master port with its Follow_Up, whichever comes first
+     - Sync relay: Timeouts and state changes
+   * - ``sys_gm_change``
+     - Domain 0 under the BMCA with one-step transmit on every port. A
+       one-step Sync from grandmaster A on port 0 while port 1's MAC holds a
+       1518-byte frame, and the Announce of a better grandmaster on port 1
+       ending 70 to 100 ns after it, then A on XGMII port 9 and the Announce on
+       port 7 ending 50 to 140 ns after it (three points each). Every Sync
+       that leaves is one-step with its correction against the residence at
+       the pins, or two-step with its Follow_Up, and the port that leaves the
+       master role sends or counts its Sync at most once
+     - Transmit side: Replacement and withdrawal, One-step Sync, Best master
+       selection
+   * - ``sys_path_wait``
+     - Announce every 2^-12 s on four ports. Five times a better grandmaster
+       with one to four path entries is announced on the other of ports 1 and
+       2, its first Announce ending near port 0's Announce tick and its second
+       2 us later. Every Announce on every stream carries its grandmaster's
+       path and our clockIdentity with the matching messageLength, and every
+       master port sends the new path within two intervals
+     - Best master selection: Path trace
+   * - ``sys_fallback_clear``
+     - ``CNT_CTRL.CLEAR``, then 0 to 100 ns later seven back-to-back one-step
+       Syncs from port 9's MAC with no slot loaded. All seven leave with the
+       fallback and counter 249 reads 7
+     - Interface: Counters
+   * - ``sys_trigger_write``
+     - Domain 0 set by ``COMMAND``, trigger 0 with period 11 us and width
+       0.5 us. ``TRIG_START_NS`` moved 3 us later 100 and 130 cycles after a
+       falling edge, and ``TRIG_PERIOD`` set to 13 us 90 cycles after one. The
+       next edge lies on the new schedule, at or after the domain time of the
+       write and within a period of the recompute, and the edge after the last
+       write follows one period later
+     - Time I/O: Registers, Edge computation
 
 The relay corrections of ``sys_discards`` and ``sys_onestep`` are checked
 against the residence measured at the pins within 400 ns of LocalClock. Both
