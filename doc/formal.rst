@@ -62,9 +62,9 @@ Properties
      - passes to depth 24
    * - ``p_fup_guard_read``, ``p_fup_guard_valid``, ``p_fup_guard_sequence``
      - The builder commits a Follow_Up only if, in the same build, it read the
-       guard of the frame's own port and domain (port-domain word 0), found it
-       valid and of the port's current epoch, and wrote the guard's sequenceId
-       into frame bytes 44 and 45.
+       guard of the frame's own port and domain (port-domain word 0), found its
+       current or its previous entry valid and of the port's current epoch,
+       and wrote that entry's sequenceId into frame bytes 44 and 45.
      - abc pdr
      - proved
 
@@ -170,8 +170,10 @@ that holds the upstream sequenceId of its relay.
        watched sequenceId for the watched port and domain.
    * - ``l_owner``
      - A job that is not stale carries the current generation of its domain,
-       and a relay job that is not stale finds its record idle or *busy*. No two
-       such relay jobs share a port and domain.
+       or the one before if it is a relay job of the domain's previous relay,
+       and such a job never writes a record. A relay job of the current relay
+       that is not stale finds its record idle or *busy*. No two such relay
+       jobs share a port and domain.
    * - ``l_pair``
      - While the sequencer waits for a pairing, the Follow_Up (or one-step
        Sync at its second look) that it decided on is still offered. It belongs
