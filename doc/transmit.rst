@@ -55,7 +55,8 @@ the unit interfaces, and a request is taken in the cycle where ready is high.
    * - ``wc_sync``, ``TXK_FOLLOW_UP``
      - lowest set bit of ``port_mask``
      - writes ``body`` and ``ref_id`` to port-domain word 1, sets the flag
-     - when the context RAM write is granted
+     - when the context RAM write is granted, but not while the flag is
+       pending or its frame waits for the builder or is being built
    * - ``wc_pdelay``, ``TXK_PDELAY_REQ``
      - lowest set bit, domain index 0
      - stores ``ref_id`` in port word 0 (read-modify-write), sets the flag
@@ -118,9 +119,32 @@ own ref_id, and port 8, whose flag was still pending, sends only the second.
 Replacement and withdrawal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A request whose flag is still set replaces the unsent older one, which is
-counted as a discard with reason ``RSN_REPLACED`` and the request's message
-type. Only the newest body is sent.
+A Sync or Pdelay request whose flag is still set replaces the unsent older
+one, which is counted as a discard with reason ``RSN_REPLACED`` and the
+request's message type. Only the newest body is sent.
+
+A Follow_Up request never replaces a pending one. It waits, and holds the
+``sync_tx`` channel of ``wc_sync`` while it does, until the pending Follow_Up
+of its port and domain has been picked and built. It is then taken and sets
+the flag again, so both Follow_Ups leave in order, each with its own body.
+We need this because ``wc_sync`` runs two relays per domain, and each Sync
+sent two-step must get its own Follow_Up. For example, port 5 holds two Syncs
+of other domains in its slots while its MAC stalls. The Follow_Up of Sync A
+(domain 0) is pending when that of Sync B arrives. B's request waits, and once
+the MAC takes a frame, A's Follow_Up is picked first on the port (see
+Scheduling), then B's request is taken, and the port sends A's Follow_Up and
+then B's. The ``msg_fup_wait`` unit test runs this example, and
+``msg_refusals`` takes the port down while such a request waits.
+
+The wait ends once the port has a free slot, the pending Follow_Up's record
+is free (the Follow_Up before it on that port and domain has had its report
+and completion) and its frame is built. A request for a port that is down is
+still refused at once with ``RSN_LINK_DOWN``, so a link down also ends the
+wait. Note that nothing else bounds it. A MAC that stops taking frames on a
+port that stays up holds every later Sync and Follow_Up request of
+``wc_sync``, for all ports and domains, until it resumes or the port goes
+down. A withdrawal at the Sync receipt timeout waits behind it as well, so a
+pending Sync on another stalled port can still leave after that timeout.
 
 A Sync request also withdraws the pending Syncs of its domain on ports outside
 its mask, counted as ``RSN_REPLACED``. We do this because the Sync ref_id is
@@ -1036,7 +1060,7 @@ Counter events
    * - ``tlast`` taken
      - ``CNT_TX``, ``RSN_NONE``
      - of the frame's kind
-   * - request replaced or Sync withdrawn by a newer Sync
+   * - Sync or Pdelay request replaced, or Sync withdrawn by a newer Sync
      - ``CNT_DISCARD``, ``RSN_REPLACED``
      - of the request
    * - Sync withdrawn by ``cancel``

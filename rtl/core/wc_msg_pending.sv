@@ -1,11 +1,11 @@
 // Transmit requests and the pending flags. A request sets a flag per port and
-// record (kind and domain) and writes its body into the context RAM, so requests
-// never wait for a port. The ref_id of a Sync request waits in one register
-// until it is written to its domain's ref word. The scheduler picks one flag a cycle, by round robin
-// over ports with a free slot and, within a port, Follow_Ups first. The pick
-// reserves the slot and the record and hands the job to the builder. A Sync
-// flag is only picked on a master port, and it is withdrawn once its port
-// leaves the master role.
+// record (kind and domain) and writes its body into the context RAM. The ref_id
+// of a Sync request waits in one register until it is written to its domain's
+// ref word. A Follow_Up request waits while its flag is still pending instead
+// of replacing it. The scheduler picks one flag a cycle, by round robin over
+// ports with a free slot and, within a port, Follow_Ups first. The pick reserves
+// the slot and the record and hands the job to the builder. A Sync flag is only
+// picked on a master port, and it is withdrawn once its port leaves the master role.
 module wc_msg_pending
   import wc_pkg::*;
   import wc_msg_pkg::*;
@@ -183,7 +183,7 @@ module wc_msg_pending
       sync_event[p] = sync_hit[p] &&
           ((sync_tx.cancel || sync_one_step) ? sync_tx.port_mask[p] && port_up[p] : 1'b1);
     end
-    sync_conflict = busy_with(sync_port, sync_rec);
+    sync_conflict = busy_with(sync_port, sync_rec) || pending_at(sync_port, sync_rec);
     sync_write = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && !sync_conflict &&
         !req_evt_valid[SRC_SYNC];
     sync_discard = sync_tx_valid && init_done && !sync_is_sync &&
@@ -481,8 +481,8 @@ module wc_msg_pending
     end
   end
 
-  // Pending flags; a Follow_Up or Pdelay pick in the same cycle as a new
-  // request of the same record clears the flag, since the job reads the newer body
+  // Pending flags; a Pdelay pick in the same cycle as a new request of the
+  // same record clears the flag, since the job reads the newer body
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending <= '0;
@@ -550,10 +550,7 @@ module wc_msg_pending
         end
       end
 
-      if (sync_accept && sync_is_fup && sync_port_ok && pending_at(sync_port, sync_rec)) begin
-        req_evt_valid[SRC_SYNC] <= 1'b1;
-        req_evt[SRC_SYNC] <= discard(sync_port, sync_tx.kind, RSN_REPLACED);
-      end else if (sync_accept && !sync_is_sync && !(sync_is_fup && sync_port_ok)) begin
+      if (sync_accept && !sync_is_sync && !(sync_is_fup && sync_port_ok)) begin
         req_evt_valid[SRC_SYNC] <= 1'b1;
         req_evt[SRC_SYNC] <= discard(
             sync_port, sync_tx.kind, sync_is_fup ? RSN_LINK_DOWN : RSN_TYPE
@@ -651,6 +648,11 @@ module wc_msg_pending
     assert property (@(posedge clk) disable iff (!rst_n) !port_up[p] |=> pending[p] == '0 ||
         port_up[p]);
   end
+
+  // a Follow_Up request waits for its pending flag and never replaces it
+  a_fup_not_replaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_accept && sync_is_fup && sync_port_ok |-> !pending[sync_port][sync_rec]);
 `endif
 
   /* verilator lint_on WIDTHTRUNC */

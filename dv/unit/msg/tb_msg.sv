@@ -455,6 +455,7 @@ module tb_msg;
   int dropped_sync[NP][ND];
   // frame order log: kind and domain per frame
   int order_log[NP][$];
+  logic [15:0] fup_seq_log[NP][ND][$];
   longint first_beat_cycle[NP][$];
   // tags outstanding at the MAC as seen by the testbench
   bit tag_busy[NP][8][4];
@@ -712,6 +713,7 @@ module tb_msg;
                     ref_window);
       end
       TXK_FOLLOW_UP: begin
+        fup_seq_log[p][dom].push_back(seq);
         for (int i = 0; i < fup_bodies[p][dom].size() && !matched; i++) begin
           expect_bytes = model_frame(kind, p, dom, fup_bodies[p][dom][i].sequence_id,
                                      fup_bodies[p][dom][i], pd0);
@@ -1243,13 +1245,13 @@ module tb_msg;
   endfunction
 
   task automatic send_fup(input int p, input int dom, input wc_tx_body_fup_t body,
-                          input bit expect_sent = 1);
+                          input bit expect_sent = 1, input int ref_id = -1);
     wc_tx_req_t r;
     r = '0;
     r.port_mask = MAX_PORTS'(1) << p;
     r.domain = DOMAIN_W'(dom);
     r.kind = TXK_FOLLOW_UP;
-    r.ref_id = 16'(p * 16 + dom);
+    r.ref_id = (ref_id < 0) ? 16'(p * 16 + dom) : 16'(ref_id);
     r.body = TX_BODY_W'(body);
     if (expect_sent) fup_bodies[p][dom].push_back(body);
     sync_request(r);
@@ -3498,11 +3500,13 @@ module tb_msg;
   endtask
 
   // Requests of a kind the channel does not carry or for a port that is down, a Follow_Up
-  // replaced while it waits for a slot, and a DESIRED_ROLE access that reaches this unit
+  // that waits behind a pending one when its port goes down, and a DESIRED_ROLE access
+  // that reaches this unit
   task automatic test_refusals();
     wc_tx_req_t r;
     logic [7:0] value;
     int p;
+    bit second_done;
     load_gm_fields();
 
     // port down
@@ -3532,7 +3536,8 @@ module tb_msg;
     expect_count("Announce on the Sync channel", cnt_discard[RSN_TYPE][MSG_ANNOUNCE], 1);
     expect_count("Sync on the Pdelay channel", cnt_discard[RSN_TYPE][MSG_SYNC], 1);
 
-    // a Follow_Up replaced while two Pdelay frames hold the port's slots
+    // two Pdelay frames hold the port's slots, so the first Follow_Up stays
+    // pending and the second waits until the port goes down
     p = 6;
     send_sync(NP'(1 << p), 0, 16'h0E10);
     drain();
@@ -3541,18 +3546,104 @@ module tb_msg;
     send_pdelay(TXK_PDELAY_RESP, p, 16'h0E21, random_pdelay(16'h0E21));
     wait_cycles(40);
     send_fup(p, 0, random_fup(reported_seq[p][0]), 0);
-    send_fup(p, 0, random_fup(reported_seq[p][0]));
+    second_done = 0;
+    fork
+      begin
+        send_fup(p, 0, random_fup(reported_seq[p][0]), 0);
+        second_done = 1;
+      end
+    join_none
+    wait_cycles(100);
+    if (second_done) fail("a Follow_Up was taken while the older one was pending");
+    set_port_up(p, 0);
+    wait (second_done);
     wait_cycles(20);
-    expect_count("Follow_Up replaced", cnt_discard[RSN_REPLACED][MSG_FOLLOW_UP], 1);
+    expect_count("Follow_Ups for a port that is down", cnt_discard[RSN_LINK_DOWN][MSG_FOLLOW_UP],
+                 2);
+    expect_count("Follow_Ups replaced", cnt_discard[RSN_REPLACED][MSG_FOLLOW_UP], 0);
     ready_pct[p] = 100;
     drain();
-    expect_count("Follow_Ups sent on port 6", frames_kind[p][TXK_FOLLOW_UP], 1);
-    if (fup_bodies[p][0].size() != 0) fail("the newer Follow_Up was not sent");
+    set_port_up(p, 1);
+    expect_count("Follow_Ups sent on port 6", frames_kind[p][TXK_FOLLOW_UP], 0);
+    // the Pdelay_Resp, never offered, went with the link
+    expect_count("Pdelay_Resps sent on port 6", frames_kind[p][TXK_PDELAY_RESP], 0);
+    resp_bodies[p] = {};
+    resp_refs[p]   = {};
 
     // DESIRED_ROLE belongs to the BMCA unit: read as zero, write ignored
     pdcfg_access(1, 3, 1, PDF_DESIRED_ROLE, 8'h02, value);
     pdcfg_access(0, 3, 1, PDF_DESIRED_ROLE, 0, value);
     expect_count("desired role read here", value, 0);
+    check_tx_counts();
+  endtask
+
+  // Two Follow_Ups of one port and domain, the second requested while the first
+  // is still pending behind a stalled MAC. The second waits, and both leave in
+  // order with their own bodies.
+  task automatic test_fup_wait();
+    int p;
+    logic [15:0] seq_first;
+    logic [15:0] seq_second;
+    bit second_done;
+    p = 5;
+    load_gm_fields();
+    send_sync(NP'(1 << p), 0, 16'h0510);
+    wait_reported(p, 0, 1);
+    seq_first = reported_seq[p][0];
+    send_sync(NP'(1 << p), 0, 16'h0511);
+    wait_reported(p, 0, 2);
+    seq_second = reported_seq[p][0];
+    drain();
+    order_log[p] = {};
+
+    // Syncs of two other domains fill both slots
+    ready_pct[p] = 0;
+    send_sync(NP'(1 << p), 1, 16'h0512);
+    send_sync(NP'(1 << p), 2, 16'h0513);
+    wait_cycles(60);
+    send_fup(p, 0, random_fup(seq_first), 1, 16'h0520);
+    second_done = 0;
+    fork
+      begin
+        send_fup(p, 0, random_fup(seq_second), 1, 16'h0521);
+        second_done = 1;
+      end
+    join_none
+    wait_cycles(200);
+    if (frames_kind[p][TXK_FOLLOW_UP] != 0) fail("a Follow_Up left while the MAC was stalled");
+    if (second_done) fail("the second Follow_Up was taken while the first was pending");
+
+    ready_pct[p] = 100;
+    wait (second_done);
+    drain();
+    begin
+      int want[$];
+      want = {
+        int'({3'(TXK_SYNC), 2'b00, 2'd1}),
+        int'({3'(TXK_SYNC), 2'b00, 2'd2}),
+        int'({3'(TXK_FOLLOW_UP), 2'b00, 2'd0}),
+        int'({3'(TXK_FOLLOW_UP), 2'b00, 2'd0})
+      };
+      if (order_log[p] != want) begin
+        string s;
+        s = "";
+        for (int i = 0; i < order_log[p].size(); i++) s = {s, $sformatf(" %02x", order_log[p][i])};
+        fail($sformatf("frame order on port %0d:%s", p, s));
+      end
+    end
+    if (fup_seq_log[p][0].size() != 2 || fup_seq_log[p][0][0] != seq_first ||
+        fup_seq_log[p][0][1] != seq_second) begin
+      fail($sformatf(
+           "Follow_Up sequenceIds on port %0d: %p, expected %04x %04x",
+           p,
+           fup_seq_log[p][0],
+           seq_first,
+           seq_second
+           ));
+    end
+    if (fup_bodies[p][0].size() != 0) fail("a Follow_Up body was not sent");
+    expect_count("Follow_Ups replaced", cnt_discard[RSN_REPLACED][MSG_FOLLOW_UP], 0);
+    expect_count("refused Follow_Ups", irq_refused, 0);
     check_tx_counts();
   endtask
 
@@ -3598,6 +3689,7 @@ module tb_msg;
       "sync_overlap": test_sync_overlap();
       "onestep_leave": test_onestep_leave();
       "onestep_cancel_pick": test_onestep_cancel_pick();
+      "fup_wait": test_fup_wait();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     wait_cycles(20);
