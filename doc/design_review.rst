@@ -218,3 +218,88 @@ plan only, worked cases through it.
      - ``msg_latency`` (nine one-step ports) and top-level
        ``onestep_latency`` in ``onestep_suite`` (1G ingress, 1G and 10G
        egress, against 1.5 us and the core's 0.44 us)
+
+Findings of verification at the ports
+-------------------------------------
+
+These faults were found by verification at the ports of ``wc_gptp``, after
+layout, not by a review of the plan. The relay of two consecutive Syncs
+(DR-17) changed the architecture of ``wc_sync``, and that change has not had a
+review of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-15
+     - A trigger start or period written while a recompute of its domain
+       runs is never applied, because the recompute's arm step keeps the old
+       edge.
+     - high
+     - A setting write marks the output stale, and the arm keeps no edge for
+       a stale output.
+     - ``tio_setting_sweep``, ``sys_trigger_write``
+   * - DR-16
+     - A port-half reset cleared core-side FIFO and handshake flops
+       asynchronously, under arbiters shared with other ports.
+     - high
+     - A port-half reset reaches the core only as a synchronized level, and
+       the core flushes by taking over the synchronized write pointer.
+     - ``afifo_port_resets``, ``afifo_port_resets_fast_writer``,
+       ``hs_reg_dst_resets``, edge checks in the port unit tests
+   * - DR-17
+     - The next Sync taken soon after a paired one ends the paired Sync's
+       relays, so ports lose its Follow_Up.
+     - high
+     - Two relays per domain, the current and the previous one, with banked
+       context words, and a Follow_Up guard of two entries.
+     - ``sync_next_sync``, ``sync_late_report``, ``sys_relay_next``
+   * - DR-18
+     - Two Syncs about 70 ns apart: one port sends the newer one twice and
+       gets no Follow_Up.
+     - medium
+     - A Sync request waits while a Sync of its domain is in the builder.
+     - ``msg_sync_overlap``, ``sys_relay_close``
+   * - DR-19
+     - A grandmaster change with a Sync pending on a port that leaves the
+       master role, or picked in the cycle of its withdrawal, sends a Sync
+       with no Follow_Up.
+     - high
+     - A Sync flag is picked only on a master port and withdrawn when the
+       port leaves that role, and no Sync of a domain is picked while a
+       request of that domain is held.
+     - ``msg_onestep_leave``, ``msg_onestep_cancel_pick``, ``sys_gm_change``
+   * - DR-20
+     - An Announce right after a slave-port change leaves with the new
+       grandmaster's vector and no path-trace TLV.
+     - medium
+     - The path counts as waiting from the slave event until the streamer's
+       view has taken it, and a last check drops the request.
+     - ``bmca_path_change``, ``sys_path_wait``
+   * - DR-21
+     - The previous Sync's receipt timeout withdraws the next Sync.
+     - high
+     - A timeout event is dropped while a start or stop of its timer waits in
+       the timer queue.
+     - ``sync_timeout_window``, ``sys_relay_timeout``
+   * - DR-22
+     - One-step fallbacks during a counter clear overflow their pending count.
+     - medium
+     - The pending count holds 15 per port.
+     - ``csr_fallback_clear``, ``sys_fallback_clear``
+   * - DR-23
+     - The FIFO rows had one port period, longer than the core's read allows.
+     - medium
+     - The rows are limited to two core periods less 100 ps.
+     - ``make pnr``
+   * - DR-24
+     - A second Follow_Up request of one port and domain replaced the pending
+       one, so the previous Sync's Follow_Up was lost behind a stalled MAC.
+     - medium
+     - The request waits until the pending Follow_Up has been built.
+     - ``msg_fup_wait``
