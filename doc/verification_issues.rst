@@ -41,8 +41,48 @@ Runs not made
   chain and network testbenches have run only CI's suites (``chain_suite``,
   ``onestep_suite``, ``net_servo``), which passed.
 
+- None of ``make test-long``, ``make test-net``, ``make test-net-short`` and
+  ``make test-time`` was run on the design with the two relays per domain,
+  the reset link of the port halves and the other fixes of that change. The
+  chain and one-step suites of CI were run on it and passed.
+
 Open items that are not test failures
 -------------------------------------
+
+- A Follow_Up request whose port and domain still has a Follow_Up pending
+  waits for it, and with it every request of ``wc_sync`` waits (transmit
+  specification, Replacement and withdrawal). The wait ends when that port
+  builds the pending Follow_Up or goes down, so a MAC that stops taking
+  frames on one port holds the Sync relay of every port. A Sync withdrawal at
+  a receipt timeout waits too, so in that case a pending Sync of a stalled
+  port can still leave after its receipt timeout. Not seen in any run, found
+  by reading.
+- A domain keeps the relays of one previous Sync. A report that returns
+  after the Sync after the next has been taken gets no Follow_Up, and a
+  previous-relay Follow_Up built after the next Sync has paired carries that
+  Sync's Follow_Up TLV fields (sync relay specification, Limits). A Sync that
+  follows a paired one waits with ``rx_ready`` low until the paired Sync's
+  terms are written. That wait has not been measured.
+- The two-relay change of ``wc_sync`` had no design review of its own
+  (design review page, Findings of verification at the ports).
+- An Announce request that ``wc_bmca`` handed to ``wc_msg`` before a
+  slave-port change is built with the old grandmaster's vector and path and
+  leaves after the change, because a handed request cannot be withdrawn.
+  After a slave-port change a domain sends no Announce until every Announce
+  of the domain already in a slot has left, so one stalled MAC delays the
+  domain's Announces.
+- A trigger or PPS setting written between a recompute's commit decision and
+  its arm step can still let one edge of the old schedule out, if that edge
+  falls due before the recompute that the write queued. The time I/O
+  specification allows it. ``tio_setting_sweep`` leaves no room for it.
+- A one-step frame picked before its Sync's withdrawal reaches ``wc_msg``, and
+  which then falls back in the shim, gets no Follow_Up, because ``wc_sync``
+  has dropped the record. A port whose role turns back to master before the
+  withdrawal of its Sync flag is counted sends that Sync two-step.
+- The pending count of one-step fallbacks (15 per port) covers the nine that a
+  10 Gb/s port can pass during a counter clear. Fallbacks at the line rate on
+  every port for a long time, with every other counter source busy, could
+  still fill it. The assertion ``a_fallback_no_loss`` would fire.
 
 - The egress latency is added to the shared one-step correction unscaled by
   the rate ratio. The error is the latency times the rate offset (20 ps for
@@ -70,9 +110,11 @@ Open items that are not test failures
   on an earlier model, it failed on a Pdelay follow-up lost at its cut, which
   looks like the testbench's 1 us exclusion margin and is not traced.
 - With every module keeping its ports for the unit proofs, ``wc_msg`` has
-  2,069 flip-flops against its allocation of 2,000 and ``wc_sync`` 1,204
-  against 1,200 (``make synth``). The reasons are in the allocation table of
-  the architecture page.
+  2,070 flip-flops against its allocation of 2,000 and ``wc_sync`` 1,311
+  against 1,200 (``make synth``). ``wc_sync`` grew by 107 with the previous
+  relay of each domain (a sent bit per port and domain, and the upstream
+  sequenceId of the previous Sync per domain). It has not been restructured
+  to its allocation. The whole design stays under 25,000.
 - The receive dispatch may withdraw an offer and make it again later. Two
   effects of that are specified and not tested. A one-step Sync is queued
   for relay at its first look, before it is taken, so if its port goes down
