@@ -224,14 +224,15 @@ Open items that are not test failures
 - As grandmaster, every master port of a domain sends its Syncs at the
   interval of the lowest eligible port's timer, not at each port's own
   interval (sync relay specification, Origination as grandmaster).
-- The synthesis estimate of the final design misses the core clock by 11 ps,
-  on a path from the receive dispatch's message register through the Sync
-  sequencer's decision to ``pd_state`` of ``wc_sync_domains``, and by 5 ps on
-  a path inside ``wc_alu`` that did not change (``make pnr``, synthesis step).
-  The design before the offer hold met it with 70 ps. The routed layout meets
-  setup on every clock at both corners (core 233.1 ps at WC). The fix is to
-  register the sequencer's decision, which changes when a Sync is taken, and
-  it has not been made.
+- The synthesis estimate meets the core clock with 96 ps (``make pnr``,
+  synthesis step). It had missed by 11 ps on the design before the fixes
+  found at the ports, on a path through the Sync sequencer's decision, and
+  the fixes did not register that decision, so the margin rests on the
+  synthesis run, not on a change made for it.
+- Elaboration warns that ``wc_sync_control`` indexes ``eligible_mask`` with a
+  job's port number, whose width reaches past the ten ports. Relay jobs only
+  ever hold a port of the build (``l_job_state`` of the formal page), so the
+  read stays in range, but the index is not narrowed in the RTL.
 - The testbenches of ``dv/unit/common`` printed ``TEST PASSED`` at time 0
   under Verilator's random start state, without any data, until they were
   fixed (coverage page, Results). The coverage flow now fails every run that
