@@ -110,7 +110,7 @@ Open items that are not test failures
   on an earlier model, it failed on a Pdelay follow-up lost at its cut, which
   looks like the testbench's 1 us exclusion margin and is not traced.
 - With every module keeping its ports for the unit proofs, ``wc_msg`` has
-  2,070 flip-flops against its allocation of 2,000 and ``wc_sync`` 1,311
+  2,069 flip-flops against its allocation of 2,000 and ``wc_sync`` 1,311
   against 1,200 (``make synth``). ``wc_sync`` grew by 107 with the previous
   relay of each domain (a sent bit per port and domain, and the upstream
   sequenceId of the previous Sync per domain). It has not been restructured
