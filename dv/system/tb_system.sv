@@ -642,6 +642,7 @@ module tb_system;
   `include "sys_tests_flow.svh"
   `include "sys_tests_relay.svh"
   `include "sys_tests_bmca.svh"
+  `include "sys_tests_stress_path.svh"
 
   initial begin
     string test;
@@ -762,6 +763,10 @@ module tb_system;
       "path_wait":
       fork
         test_path_wait();
+      join
+      "path_stress":
+      fork
+        test_path_stress();
       join
       "fallback_clear":
       fork
