@@ -37,10 +37,12 @@ bit stress_on = 1'b0;
 // Results
 realtime stress_resume[NP][STRESS_GMS];
 realtime stress_tick_seen[NP];
+realtime stress_stream_time[NP][int];
 real stress_old_late[$];
 real stress_old_late_max = -1.0;
 string stress_old_late_case = "none";
 real stress_stream_late_max = 0.0;
+int stress_stream_late_count = 0;
 real stress_resume_max = 0.0;
 int stress_wire_checked = 0;
 
@@ -137,8 +139,10 @@ task automatic stress_wire_announce(input int p, inout int last_seq);
     if (late > stress_old_late_max) begin
       stress_old_late_max = late;
       stress_old_late_case = $sformatf(
-          "port %0d, Announce %0d of grandmaster %0d, %0d entries, change %0d on port %0d with offset %.0f ns",
-          p, seq, g, entries - 1, g + 1, stress_port[g+1], stress_offset[g+1]);
+          "port %0d, Announce %0d of grandmaster %0d, %0d entries, change %0d on port %0d with offset %.0f ns, taken from the stream %.0f ns after the change",
+          p, seq, g, entries - 1, g + 1, stress_port[g+1], stress_offset[g+1],
+          stress_stream_time[p].exists(int'(seq)) ?
+          stress_stream_time[p][int'(seq)] - stress_first_end[g+1] : -1.0e9);
     end
   end
 
@@ -177,12 +181,16 @@ for (genvar p = 0; p < NP; p++) begin : g_stress_stream
       seen = sink_frames[p];
       if (sink_frame[p][14][3:0] != MSG_ANNOUNCE) continue;
       stress_tick_seen[p] = $realtime;
+      stress_stream_time[p][{sink_frame[p][44], sink_frame[p][45]}] = $realtime;
       if (!stress_on) continue;
       for (int b = 0; b < 8; b++) gm[63-8*b-:8] = sink_frame[p][67+b];
       g = stress_gm_of(gm);
       if (g < -1 || g > stress_current) continue;
-      if (g < stress_current && $realtime - stress_first_end[g+1] > stress_stream_late_max)
-        stress_stream_late_max = $realtime - stress_first_end[g+1];
+      if (g < stress_current && $realtime > stress_first_end[g+1]) begin
+        stress_stream_late_count++;
+        if ($realtime - stress_first_end[g+1] > stress_stream_late_max)
+          stress_stream_late_max = $realtime - stress_first_end[g+1];
+      end
       if (g < stress_current)
         check($realtime <= stress_first_end[g+1] + STRESS_OLD_STREAM_NS, $sformatf(
               "port %0d: Announce of grandmaster %0d taken from the stream %.0f ns after the first Announce of %0d ended, allowed %.0f",
@@ -358,8 +366,8 @@ task automatic test_path_stress();
     $display("path stress: offsets drawn%s ns", offsets);
     $display("path stress: %0d old-vector Announces started after a change (%s), latest %.0f ns: %s",
              stress_old_late.size(), spread, stress_old_late_max, stress_old_late_case);
-    $display("path stress: latest old-vector Announce taken from the stream %.0f ns after a change",
-             stress_stream_late_max);
+    $display("path stress: %0d old-vector Announces taken from the stream after a change, latest %.0f ns",
+             stress_stream_late_count, stress_stream_late_max);
     $display("path stress: latest resume %.0f ns after a refresh", stress_resume_max);
   end
   check(stress_wire_checked > 0, "no Announce left a master port");
