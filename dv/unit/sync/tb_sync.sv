@@ -2934,6 +2934,75 @@ module tb_sync;
     if (window_events == 0) fail("no timer event came while the restart waited");
   endtask
 
+  // Grandmaster domain 0 originates B and C, and one master port reports B
+  // only after C is taken, so B's Follow_Up comes from the previous relay.
+  // It is offered with tx_ready low when gm_self falls and a slave port
+  // appears. The offered request must stay as it is, with B's ref_id.
+  bit prev_clear_armed = 1'b0;
+  bit prev_clear_seen = 1'b0;
+  logic [15:0] prev_clear_ref;
+
+  always @(posedge clk) begin
+    if (rst_n && prev_clear_armed && tx_valid && !tx_ready && tx.kind == TXK_FOLLOW_UP &&
+        tx.domain == '0 && dut.jobs.tx_previous && dut.control.action == wc_sync_pkg::ACT_CLEAR &&
+        dut.control.action_domain == '0) begin
+      prev_clear_seen = 1'b1;
+    end
+  end
+
+  task automatic test_origin_prev_clear();
+    int late;
+    bit offered;
+    gm.owned[0] = 1'b1;
+    set_roles(0, -1, 3);
+    late = -1;
+    for (int p = 0; p < NP; p++) if (late < 0 && port_role[0][p] == ROLE_MASTER) late = p;
+    gm.start_clock(0, units_t'({$urandom(), $urandom()}) & 128'hFFFF_FFFF_FFFF, random_rate(100));
+    gm_self[0] = 1'b1;
+    msg.sync_interval_cycles[0] = 2500;
+    repeat (3) wait_origin(0);
+    wait_cycles(1000);
+
+    // B's Sync leaves the late port and its report is held past C
+    msg.report_hold[late] = 3000;
+    wait_origin(0);
+    prev_clear_ref = gm.last_ref[0];
+    wait_cycles(150);
+    msg.report_hold[late] = 0;
+    wait_origin(0);
+    if (gm.last_ref[0] == prev_clear_ref) fail("C was not originated");
+    wait_cycles(400);
+
+    // B's Follow_Up is offered and held
+    msg.tx_ready_percent = 0;
+    offered = 1'b0;
+    for (int i = 0; i < 3000 && !offered; i++) begin
+      @(posedge clk);
+      if (tx_valid && tx.kind == TXK_FOLLOW_UP && tx.domain == '0 &&
+          tx.port_mask[late] && dut.jobs.tx_previous) begin
+        offered = 1'b1;
+      end
+    end
+    if (!offered) fail("B's Follow_Up was not offered after C was taken");
+    if (tx.ref_id != prev_clear_ref) begin
+      fail($sformatf("B's Follow_Up offered with ref %0d, expected %0d", tx.ref_id, prev_clear_ref));
+    end
+    wait_cycles(10);
+
+    // gm_self falls with a slave port, which clears the domain
+    prev_clear_armed = 1'b1;
+    grandmaster_edge(0, -1);
+    prev_clear_armed = 1'b0;
+    if (!prev_clear_seen) fail("the domain was not cleared while B's Follow_Up was offered");
+    msg.tx_ready_percent = 80;
+    wait_cycles(3000);
+    msg.sync_interval_cycles[0] = 0;
+    wait_cycles(100);
+    gm.owned[0] = 1'b0;
+    relay_round(0);
+    pause_round();
+  endtask
+
   task automatic run_test(input string name);
     $display("test %s", name);
     case (name)
@@ -2962,6 +3031,7 @@ module tb_sync;
       "next_sync": test_next_sync();
       "late_report": test_late_report();
       "timeout_window": test_timeout_window();
+      "origin_prev_clear": test_origin_prev_clear();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
