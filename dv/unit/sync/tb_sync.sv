@@ -3003,6 +3003,84 @@ module tb_sync;
     pause_round();
   endtask
 
+  // A port job of Sync B waits for the ALU when its port goes down and comes
+  // back up a few cycles later, so its record is cleared and B's Follow_Up on
+  // that port must not be sent. Sync C is then taken while the job still
+  // waits, and B becomes the previous relay.
+  bit flap_report_seen = 1'b0;
+  int flap_port = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && flap_port >= 0 && rpt_valid && rpt_ready && rpt.domain == '0 &&
+        rpt.port == PORT_W'(flap_port)) begin
+      flap_report_seen = 1'b1;
+    end
+  end
+
+  task automatic test_prev_port_flap();
+    int slave;
+    int port;
+    bit waiting;
+    logic [15:0] sequence_b;
+    logic [15:0] sequence_c;
+    logic [MAX_PORTS-1:0] mask;
+    slave = 0;
+    set_roles(0, slave, 4);
+    rx_offer_at_once = 1'b1;
+    wait_cycles(20);
+    relay_round(0);
+    pause_round();
+    mask = masters(port_role, 0, NP);
+    port = -1;
+    for (int p = 0; p < NP; p++) if (mask[p] && port < 0) port = p;
+
+    for (int round = 0; round < 3; round++) begin
+      // B pairs and its other ports get their Follow_Ups, the report of port comes late
+      msg.report_hold[port] = 2000;
+      sequence_b = next_sequence[0]++;
+      send_sync(0, slave, sequence_b);
+      wait_cycles(150);
+      msg.report_hold[port] = 0;
+      wait_cycles(150);
+      send_fup(0, slave, sequence_b);
+      wait_rx_idle();
+      wait_cycles(700);
+
+      // The port job of B holds in the ALU queue
+      alu_ready_percent = 0;
+      flap_report_seen = 1'b0;
+      flap_port = port;
+      for (int i = 0; i < 3000 && !flap_report_seen; i++) @(posedge clk);
+      flap_port = -1;
+      if (!flap_report_seen) fail("B's report of the port was not taken");
+      wait_cycles(5);
+
+      // Link down and up again, then C
+      forbid_port[port_key(0, sequence_b, port)] = 1'b1;
+      port_up[port] = 1'b0;
+      wait_cycles(4);
+      port_up[port] = 1'b1;
+      wait_cycles(4);
+      sequence_c = next_sequence[0]++;
+      send_sync(0, slave, sequence_c);
+      while (rx_queue.size() != 0) @(posedge clk);
+      wait_cycles(2);
+      waiting = 1'b0;
+      for (int j = 0; j < 3; j++) begin
+        if (job_state(j) != "JS_IDLE" && dut.jobs.job_port[j] == PORT_W'(port) &&
+            dut.jobs.job_gen[j] != dut.control.gen[0]) begin
+          waiting = 1'b1;
+        end
+      end
+      if (!waiting) fail("B's port job was not waiting when C was taken");
+      alu_ready_percent = 70;
+      wait_cycles(300);
+      send_fup(0, slave, sequence_c);
+      pause_round();
+    end
+    rx_offer_at_once = 1'b0;
+  endtask
+
   task automatic run_test(input string name);
     $display("test %s", name);
     case (name)
@@ -3032,6 +3110,7 @@ module tb_sync;
       "late_report": test_late_report();
       "timeout_window": test_timeout_window();
       "origin_prev_clear": test_origin_prev_clear();
+      "prev_port_flap": test_prev_port_flap();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
