@@ -2882,6 +2882,8 @@ module tb_sync;
 
   task automatic take_in_window(input int timer, input logic [15:0] sequence_id);
     longint unsigned deadline;
+    // The start of the Sync before may still wait in the timer queue
+    for (int i = 0; i < 100 && !msg.timer_armed[timer][0]; i++) @(posedge clk);
     if (!msg.timer_armed[timer][0]) fail("timer of the Sync before is not running");
     deadline = msg.timer_due[timer][0];
     while (msg.cycle + 40 < deadline) @(posedge clk);
