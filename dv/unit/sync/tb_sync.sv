@@ -2882,6 +2882,8 @@ module tb_sync;
 
   task automatic take_in_window(input int timer, input logic [15:0] sequence_id);
     longint unsigned deadline;
+    // The start of the Sync before may still wait in the timer queue
+    for (int i = 0; i < 100 && !msg.timer_armed[timer][0]; i++) @(posedge clk);
     if (!msg.timer_armed[timer][0]) fail("timer of the Sync before is not running");
     deadline = msg.timer_due[timer][0];
     while (msg.cycle + 40 < deadline) @(posedge clk);
@@ -2934,6 +2936,153 @@ module tb_sync;
     if (window_events == 0) fail("no timer event came while the restart waited");
   endtask
 
+  // Grandmaster domain 0 originates B and C, and one master port reports B
+  // only after C is taken, so B's Follow_Up comes from the previous relay.
+  // It is offered with tx_ready low when gm_self falls and a slave port
+  // appears. The offered request must stay as it is, with B's ref_id.
+  bit prev_clear_armed = 1'b0;
+  bit prev_clear_seen = 1'b0;
+  logic [15:0] prev_clear_ref;
+
+  always @(posedge clk) begin
+    if (rst_n && prev_clear_armed && tx_valid && !tx_ready && tx.kind == TXK_FOLLOW_UP &&
+        tx.domain == '0 && dut.jobs.tx_previous && dut.control.action == wc_sync_pkg::ACT_CLEAR &&
+        dut.control.action_domain == '0) begin
+      prev_clear_seen = 1'b1;
+    end
+  end
+
+  task automatic test_origin_prev_clear();
+    int late;
+    bit offered;
+    gm.owned[0] = 1'b1;
+    set_roles(0, -1, 3);
+    late = -1;
+    for (int p = 0; p < NP; p++) if (late < 0 && port_role[0][p] == ROLE_MASTER) late = p;
+    gm.start_clock(0, units_t'({$urandom(), $urandom()}) & 128'hFFFF_FFFF_FFFF, random_rate(100));
+    gm_self[0] = 1'b1;
+    msg.sync_interval_cycles[0] = 2500;
+    repeat (3) wait_origin(0);
+    wait_cycles(1000);
+
+    // B's Sync leaves the late port and its report is held past C
+    msg.report_hold[late] = 3000;
+    wait_origin(0);
+    prev_clear_ref = gm.last_ref[0];
+    wait_cycles(150);
+    msg.report_hold[late] = 0;
+    wait_origin(0);
+    if (gm.last_ref[0] == prev_clear_ref) fail("C was not originated");
+    wait_cycles(400);
+
+    // B's Follow_Up is offered and held
+    msg.tx_ready_percent = 0;
+    offered = 1'b0;
+    for (int i = 0; i < 3000 && !offered; i++) begin
+      @(posedge clk);
+      if (tx_valid && tx.kind == TXK_FOLLOW_UP && tx.domain == '0 &&
+          tx.port_mask[late] && dut.jobs.tx_previous) begin
+        offered = 1'b1;
+      end
+    end
+    if (!offered) fail("B's Follow_Up was not offered after C was taken");
+    if (tx.ref_id != prev_clear_ref) begin
+      fail($sformatf("B's Follow_Up offered with ref %0d, expected %0d", tx.ref_id, prev_clear_ref));
+    end
+    wait_cycles(10);
+
+    // gm_self falls with a slave port, which clears the domain
+    prev_clear_armed = 1'b1;
+    grandmaster_edge(0, -1);
+    prev_clear_armed = 1'b0;
+    if (!prev_clear_seen) fail("the domain was not cleared while B's Follow_Up was offered");
+    msg.tx_ready_percent = 80;
+    wait_cycles(3000);
+    msg.sync_interval_cycles[0] = 0;
+    wait_cycles(100);
+    gm.owned[0] = 1'b0;
+    relay_round(0);
+    pause_round();
+  endtask
+
+  // A port job of Sync B waits for the ALU when its port goes down and comes
+  // back up a few cycles later, so its record is cleared and B's Follow_Up on
+  // that port must not be sent. Sync C is then taken while the job still
+  // waits, and B becomes the previous relay.
+  bit flap_report_seen = 1'b0;
+  int flap_port = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && flap_port >= 0 && rpt_valid && rpt_ready && rpt.domain == '0 &&
+        rpt.port == PORT_W'(flap_port)) begin
+      flap_report_seen = 1'b1;
+    end
+  end
+
+  task automatic test_prev_port_flap();
+    int slave;
+    int port;
+    bit waiting;
+    logic [15:0] sequence_b;
+    logic [15:0] sequence_c;
+    logic [MAX_PORTS-1:0] mask;
+    slave = 0;
+    set_roles(0, slave, 4);
+    rx_offer_at_once = 1'b1;
+    wait_cycles(20);
+    relay_round(0);
+    pause_round();
+    mask = masters(port_role, 0, NP);
+    port = -1;
+    for (int p = 0; p < NP; p++) if (mask[p] && port < 0) port = p;
+
+    for (int round = 0; round < 3; round++) begin
+      // B pairs and its other ports get their Follow_Ups, the report of port comes late
+      msg.report_hold[port] = 2000;
+      sequence_b = next_sequence[0]++;
+      send_sync(0, slave, sequence_b);
+      wait_cycles(150);
+      msg.report_hold[port] = 0;
+      wait_cycles(150);
+      send_fup(0, slave, sequence_b);
+      wait_rx_idle();
+      wait_cycles(700);
+
+      // The port job of B holds in the ALU queue
+      alu_ready_percent = 0;
+      flap_report_seen = 1'b0;
+      flap_port = port;
+      for (int i = 0; i < 3000 && !flap_report_seen; i++) @(posedge clk);
+      flap_port = -1;
+      if (!flap_report_seen) fail("B's report of the port was not taken");
+      wait_cycles(5);
+
+      // Link down and up again, then C
+      forbid_port[port_key(0, sequence_b, port)] = 1'b1;
+      port_up[port] = 1'b0;
+      wait_cycles(4);
+      port_up[port] = 1'b1;
+      wait_cycles(4);
+      sequence_c = next_sequence[0]++;
+      send_sync(0, slave, sequence_c);
+      while (rx_queue.size() != 0) @(posedge clk);
+      wait_cycles(2);
+      waiting = 1'b0;
+      for (int j = 0; j < 3; j++) begin
+        if (job_state(j) != "JS_IDLE" && dut.jobs.job_port[j] == PORT_W'(port) &&
+            dut.jobs.job_gen[j] != dut.control.gen[0]) begin
+          waiting = 1'b1;
+        end
+      end
+      if (!waiting) fail("B's port job was not waiting when C was taken");
+      alu_ready_percent = 70;
+      wait_cycles(300);
+      send_fup(0, slave, sequence_c);
+      pause_round();
+    end
+    rx_offer_at_once = 1'b0;
+  endtask
+
   task automatic run_test(input string name);
     $display("test %s", name);
     case (name)
@@ -2962,6 +3111,8 @@ module tb_sync;
       "next_sync": test_next_sync();
       "late_report": test_late_report();
       "timeout_window": test_timeout_window();
+      "origin_prev_clear": test_origin_prev_clear();
+      "prev_port_flap": test_prev_port_flap();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
