@@ -3690,12 +3690,125 @@ module tb_msg;
       "onestep_leave": test_onestep_leave();
       "onestep_cancel_pick": test_onestep_cancel_pick();
       "fup_wait": test_fup_wait();
-      default: fail($sformatf("no test named %s", test_name));
+      default: review_test(test_name);
     endcase
     wait_cycles(20);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
+
+  // ------------------------------------------------------------------
+  // Request and slot races of the Sync and Follow_Up requests
+  // ------------------------------------------------------------------
+  // The testbench takes Sync reports as wc_sync does. A two-step report takes
+  // one of three job slots, and the slot stays busy until its Follow_Up is taken
+  // on sync_tx, so with every slot busy such a report is not taken.
+  localparam int SYNC_JOB_SLOTS = 3;
+  bit job_model = 0;
+  int jobs_busy = 0;
+
+  always @(negedge clk) begin
+    #0.2;
+    if (job_model && jobs_busy >= SYNC_JOB_SLOTS && sync_rpt_valid && rpt.two_step &&
+        !rpt.dropped) begin
+      sync_rpt_ready = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && job_model && sync_rpt_valid && sync_rpt_ready && rpt.kind == TXK_SYNC &&
+        rpt.two_step && !rpt.dropped) begin
+      jobs_busy++;
+    end
+  end
+
+  // Three Follow_Ups of port 5 and domain 0. The first is sent and its report
+  // comes back late, the second waits for the first's record, and the third
+  // waits on sync_tx for the second. Syncs on ports 0 to 3 report meanwhile and
+  // fill the job slots, as at wc_sync. With the MAC taking every frame, the
+  // third request must still be taken.
+  localparam int FUP_REPORT_WAIT_BOUND = 2000;
+
+  task automatic test_fup_report_wait();
+    int p;
+    int waited;
+    logic [15:0] seq_a, seq_b, seq_c;
+    bit third_done;
+    p = 5;
+    load_gm_fields();
+    send_sync(NP'(1 << p), 0, 16'h0530);
+    wait_reported(p, 0, 1);
+    seq_a = reported_seq[p][0];
+    send_sync(NP'(1 << p), 0, 16'h0531);
+    wait_reported(p, 0, 2);
+    seq_b = reported_seq[p][0];
+    drain();
+
+    // Sync C leaves ahead of the first Follow_Up, whose report alone is late
+    fork
+      send_sync(NP'(1 << p), 0, 16'h0532);
+      begin
+        wait (m_axis_tvalid[p] === 1'b1);
+        send_fup(p, 0, random_fup(seq_a), 1, 16'h0540);
+      end
+      begin
+        wait (frames_kind[p][TXK_SYNC] == 3);
+        rpt_min[p] = 600;
+        rpt_max[p] = 600;
+        wait (frames_kind[p][TXK_FOLLOW_UP] == 1);
+        rpt_min[p] = 5;
+        rpt_max[p] = 40;
+      end
+    join
+    wait_reported(p, 0, 3);
+    seq_c = reported_seq[p][0];
+    expect_count("Follow_Ups sent before the wait", frames_kind[p][TXK_FOLLOW_UP], 1);
+    send_fup(p, 0, random_fup(seq_b), 1, 16'h0541);
+
+    // reports of Syncs on other ports arrive while the third request waits
+    for (int q = 0; q < 4; q++) begin
+      rpt_min[q] = 100;
+      rpt_max[q] = 150;
+    end
+    send_sync(NP'(10'h00F), 1, 16'h0550);
+    jobs_busy = 1;
+    job_model = 1;
+    third_done = 0;
+    fork
+      begin
+        send_fup(p, 0, random_fup(seq_c), 1, 16'h0542);
+        third_done = 1;
+      end
+    join_none
+    waited = 0;
+    while (!third_done && waited < FUP_REPORT_WAIT_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!third_done) begin
+      fail($sformatf("third Follow_Up not taken after %0d cycles, %0d job slots busy",
+                     FUP_REPORT_WAIT_BOUND, jobs_busy));
+    end
+
+    // let the reports through, so the rest of the run still drains
+    job_model = 0;
+    wait (third_done);
+    for (int q = 0; q < 4; q++) begin
+      rpt_min[q] = 5;
+      rpt_max[q] = 40;
+    end
+    drain();
+    if (fup_bodies[p][0].size() != 0) fail("a Follow_Up body was not sent");
+    expect_count("refused Follow_Ups", irq_refused, 0);
+    check_tx_counts();
+  endtask
+
+  task automatic review_test(input string name);
+    case (name)
+      "fup_report_wait": test_fup_report_wait();
+      default: fail($sformatf("no test named %s", name));
+    endcase
+  endtask
 
 endmodule
