@@ -3804,9 +3804,43 @@ module tb_msg;
     check_tx_counts();
   endtask
 
+  // Port 4 holds Syncs of domains 1 and 2 behind a stalled MAC and leaves the
+  // master role of domain 2 while its Sync discard event is still held, since
+  // no count is taken. The role returns before that event is counted. The Sync
+  // of domain 2 was pending when the port left, so it must never be sent and is
+  // counted as replaced.
+  task automatic test_role_return();
+    int p;
+    int replaced;
+    int one[NP], two[NP];
+    p = 4;
+    stall_port(p);
+    replaced = cnt_discard[RSN_REPLACED][MSG_SYNC];
+    cnt_ready_pct = 0;
+    send_sync(NP'(1 << p), 2, 16'h0B00);
+    send_sync(NP'(1 << p), 1, 16'h0B01);
+    send_sync(NP'(1 << p), 1, 16'h0B02);
+    // the first replacement fills the counter output, the second stays held
+    send_sync(NP'(1 << p), 1, 16'h0B03);
+    wait_cycles(10);
+    snapshot(2, one, two);
+    port_role[2][p] = ROLE_PASSIVE;
+    wait_cycles(30);
+    port_role[2][p] = ROLE_MASTER;
+    wait_cycles(10);
+    cnt_ready_pct = 80;
+    ready_pct[p] = 100;
+    drain();
+    expect_count("Syncs of domain 2 sent on port 4 after it left the master role",
+                 one_step_frames[p][2] - one[p] + two_step_frames[p][2] - two[p], 0);
+    expect_count("Syncs counted as replaced", cnt_discard[RSN_REPLACED][MSG_SYNC] - replaced, 3);
+    check_tx_counts();
+  endtask
+
   task automatic review_test(input string name);
     case (name)
       "fup_report_wait": test_fup_report_wait();
+      "role_return": test_role_return();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
