@@ -3690,7 +3690,7 @@ module tb_msg;
       "onestep_leave": test_onestep_leave();
       "onestep_cancel_pick": test_onestep_cancel_pick();
       "fup_wait": test_fup_wait();
-      default: review_test(test_name);
+      default: request_race_test(test_name);
     endcase
     wait_cycles(20);
     if (errors == 0) $display("TEST PASSED");
@@ -3837,7 +3837,7 @@ module tb_msg;
     check_tx_counts();
   endtask
 
-  task automatic review_test(input string name);
+  task automatic request_race_test(input string name);
     case (name)
       "fup_report_wait": test_fup_report_wait();
       "role_return": test_role_return();
