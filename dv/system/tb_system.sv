@@ -642,6 +642,7 @@ module tb_system;
   `include "sys_tests_flow.svh"
   `include "sys_tests_relay.svh"
   `include "sys_tests_bmca.svh"
+  `include "sys_tests_stress_relay.svh"
 
   initial begin
     string test;
@@ -754,6 +755,10 @@ module tb_system;
       "relay_timeout":
       fork
         test_relay_timeout();
+      join
+      "relay_stress":
+      fork
+        test_relay_stress();
       join
       "gm_change":
       fork
