@@ -241,6 +241,23 @@ Tests
        Sync 38 cycles before to 6 after it. Every Sync is relayed once on every
        master port with its Follow_Up, whichever comes first
      - Sync relay: Timeouts and state changes
+   * - ``sys_relay_stress``
+     - Domain 0 with a GMII or an XGMII slave port, drawn by the seed, and
+       every other port master. Eighty rounds of two to four two-step Syncs,
+       back to back or 60 ns to 4 us apart, each Follow_Up 0 to 5 us after
+       its Sync and often after the next one. In half of the rounds some
+       master ports hold ``tready`` low for up to 8 us or send a 1518-byte
+       frame. No master port sends an upstream Sync twice or out of order,
+       and each one it does not send is counted as replaced. Each Sync that
+       left two-step gets exactly one Follow_Up with its sequenceId, domain,
+       TLV, the origin of its own upstream Sync and its correction against
+       the residence at the pins. Only a Sync replaced before its Follow_Up,
+       or one whose report may have come after the Sync after the next was
+       taken, goes without. The slave port counts every frame, and each
+       replaced Sync and its late Follow_Up as discards. A round with a
+       receive overflow on the slave port is judged by what was received
+     - Sync relay: Pairing, Consecutive Syncs, Transmit side: Replacement and
+       withdrawal, Receive dispatch: Drain, Interface: Counters
    * - ``sys_gm_change``
      - Domain 0 under the BMCA with one-step transmit on every port. A
        one-step Sync from grandmaster A on port 0 while port 1's MAC holds a
