@@ -502,6 +502,7 @@ module wc_gptp
   logic bmca_tx_ready;
   logic bmca_tx_retry;
   logic bmca_tx_room[NP];
+  logic bmca_tx_hold[ND];
   logic bmca_tmr_set_valid;
   wc_tmr_evt_t bmca_tmr_set;
   logic bmca_tmr_set_ready;
@@ -556,6 +557,7 @@ module wc_gptp
       .bmca_tx_ready     (bmca_tx_ready),
       .bmca_tx_retry     (bmca_tx_retry),
       .bmca_tx_room      (bmca_tx_room),
+      .bmca_tx_hold      (bmca_tx_hold),
       .tmr_valid         (tmr_valid),
       .tmr               (tmr),
       .sync_tmr_set_valid(sync_tmr_set_valid),
@@ -646,6 +648,7 @@ module wc_gptp
       .tx_ready       (bmca_tx_ready),
       .tx_retry       (bmca_tx_retry),
       .tx_room        (bmca_tx_room),
+      .tx_hold        (bmca_tx_hold),
       .sync_timeout   (sync_timeout),
       .pt_rd_valid    (pt_rd_valid),
       .pt_rd_domain   (pt_rd_domain),

@@ -46,6 +46,7 @@ module wc_bmca
     input  logic    tx_ready,
     input  logic    tx_retry,
     input  logic    tx_room [NP],
+    output logic    tx_hold [ND],
 
     input logic sync_timeout[ND],
 
@@ -210,6 +211,16 @@ module wc_bmca
 
   // An external slave change shows in the sequencer with its pending event
   assign seq_path_wait = path_wait | ext_event_pending;
+
+  // Announces of a waiting domain, a domain changing mode included, are held
+  // back here and in the message engine. The slave event joins in, because the
+  // path shows it one cycle after the new slave port.
+  always_comb begin
+    for (int d = 0; d < ND; d++) begin
+      tx_hold[d] = seq_path_wait[d] || forget[d] ||
+          (seq_slave_event && seq_slave_domain == DOMAIN_W'(d));
+    end
+  end
 
   wc_bmca_seq #(
       .CFG(CFG),

@@ -46,6 +46,7 @@ module wc_msg
     output logic    bmca_tx_ready,
     output logic    bmca_tx_retry,
     output logic    bmca_tx_room   [NP],
+    input  logic    bmca_tx_hold   [ND],
 
     output logic tmr_valid,
     output tmr_t tmr,
@@ -136,11 +137,13 @@ module wc_msg
 
   logic   [ND-1:0][ 7:0] path_len;
   logic   [ND-1:0]       path_busy;
+  logic   [ND-1:0]       announce_hold;
 
   always_comb begin
     for (int d = 0; d < ND; d++) begin
       path_len[d] = pt_len[d];
       pt_busy[d]  = path_busy[d];
+      announce_hold[d] = bmca_tx_hold[d];
     end
     for (int p = 0; p < NP; p++) begin
       up[p] = port_up[p];
@@ -269,6 +272,7 @@ module wc_msg
       .bmca_tx_ready  (bmca_tx_ready),
       .bmca_tx_retry  (bmca_tx_retry),
       .bmca_tx_room   (room),
+      .bmca_tx_hold   (announce_hold),
       .bmca_done      (bmca_done),
       .ram_op         (ram_op[CLIENT_REQUEST]),
       .ram_grant      (ram_grant[CLIENT_REQUEST]),

@@ -39,6 +39,7 @@ module wc_msg_pending
     output logic                                   bmca_tx_ready,
     output logic                                   bmca_tx_retry,
     output logic     [        NP-1:0]              bmca_tx_room,
+    input  logic     [        ND-1:0]              bmca_tx_hold,
     input  logic                                   bmca_done,
     // context RAM
     output ram_op_t                                ram_op,
@@ -343,22 +344,30 @@ module wc_msg_pending
   logic              bmca_hand_back;
   logic              bmca_wait;
   logic              bmca_turn;
+  logic              bmca_held;
 
   // A request for a port with both slots busy is handed back at once, so one
   // stalled MAC cannot hold up the Announce and Signaling of every other port.
-  // wc_bmca asks again once the port shows room.
+  // wc_bmca asks again once the port shows room. An Announce whose domain has
+  // changed its slave port since the request was made is handed back as well,
+  // because its vector and path are the old ones, and wc_bmca drops it.
   always_comb begin
     bmca_port = first_port(bmca_tx.port_mask);
     bmca_kind_ok = kind_from_bmca(bmca_tx.kind) && 32'(bmca_tx.domain) < ND;
     bmca_port_ok = bit_at(port_up, bmca_port);
     bmca_slot_free = bit_at(slot_free, bmca_port);
     bmca_free_slot = bit_at(free_slot, bmca_port);
+    bmca_held = 1'b0;
+    for (int d = 0; d < ND; d++) begin
+      bmca_held = bmca_held | (bmca_tx_hold[d] && 32'(bmca_tx.domain) == d);
+    end
+    bmca_held = bmca_held && bmca_tx.kind == TXK_ANNOUNCE;
     bmca_refuse = bmca_tx_valid && init_done && !bmca_picked && !(bmca_kind_ok && bmca_port_ok) &&
         !req_evt_valid[SRC_BMCA];
     bmca_hand_back = bmca_tx_valid && init_done && !bmca_picked && bmca_kind_ok && bmca_port_ok &&
-        !bmca_slot_free;
+        (!bmca_slot_free || bmca_held);
     bmca_wait = bmca_tx_valid && init_done && !bmca_picked && bmca_kind_ok && bmca_port_ok &&
-        bmca_slot_free;
+        bmca_slot_free && !bmca_held;
     for (int p = 0; p < NP; p++) bmca_tx_room[p] = !port_up[p] || slot_free[p];
   end
 
@@ -612,6 +621,9 @@ module wc_msg_pending
   assert property (@(posedge clk) disable iff (!rst_n)
       (sync_tx_valid |-> 32'(sync_port) < NP) and (pdelay_tx_valid |-> 32'(pdelay_port) < NP) and
       (bmca_tx_valid |-> 32'(bmca_port) < NP));
+
+  a_bmca_held_not_picked :
+  assert property (@(posedge clk) disable iff (!rst_n) bmca_pick |-> !bmca_held);
 
   a_bmca_done_picked :
   assert property (@(posedge clk) disable iff (!rst_n) bmca_done |-> bmca_picked);

@@ -52,6 +52,7 @@ module tb_bmca
   wc_tmr_evt_t tmr_set;
   logic tx_valid, tx_ready, tx_retry;
   logic tx_room[NP];
+  logic tx_hold[ND];
   wc_tx_req_t tx;
   logic sync_timeout[ND];
   logic pt_rd_valid = 0;
@@ -96,6 +97,7 @@ module tb_bmca
       .tx_ready       (tx_ready),
       .tx_retry       (tx_retry),
       .tx_room        (tx_room),
+      .tx_hold        (tx_hold),
       .sync_timeout   (sync_timeout),
       .pt_rd_valid    (pt_rd_valid),
       .pt_rd_domain   (pt_rd_domain),
@@ -136,6 +138,8 @@ module tb_bmca
   int tx_retry_pct = 0;
   int room_pct = 100;
   bit room_block[NP];
+  // and, when asked, an Announce of a domain that holds, as wc_msg does
+  bit hold_follow = 0;
   int handed_back = 0;
   wc_cnt_evt_t cnt_log[$];
   wc_tmr_evt_t tmr_log[$];
@@ -155,6 +159,11 @@ module tb_bmca
         tx_ready = 1;
         tx_retry = 1;
       end
+    end
+    if (hold_follow && tx_valid && tx.kind == TXK_ANNOUNCE && 32'(tx.domain) < ND &&
+        tx_hold[tx.domain]) begin
+      tx_ready = 1;
+      tx_retry = 1;
     end
   end
 

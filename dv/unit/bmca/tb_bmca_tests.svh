@@ -823,6 +823,182 @@
     reset_dut();
   endtask
 
+  // Hold of a domain's Announces at a slave change. An Announce request of
+  // port HOLD_MASTER with A's vector is held by the message engine when B
+  // takes over, on port HOLD_NEW. The hold must rise at most one cycle after
+  // the slave port as the sequencer sees it, and stay up until B's next
+  // Announce has refreshed the path. The held request is handed back, nothing
+  // is asked for meanwhile, and the next Announce carries B's vector and path
+  // and the sequenceId taken back.
+  localparam int HOLD_OLD = 0;
+  localparam int HOLD_MASTER = 1;
+  localparam int HOLD_NEW = NP - 1;
+  localparam logic [63:0] HOLD_GM_A = 64'h00A0_0000_0000_00A1;
+  localparam logic [63:0] HOLD_GM_B = 64'h00B0_0000_0000_00B1;
+
+  bit hold_watch = 0;
+  bit hold_external;
+  bit hold_refreshed;
+  bit hold_was;
+  bit hold_tx_was;
+  logic [PORT_W:0] hold_slave_last;
+  longint hold_moved_at;
+  longint hold_rose_at;
+  int hold_asked;
+  int hold_back;
+  wc_tx_req_t hold_sent[$];
+  int hold_sent_len[$];
+
+  function automatic logic [PORT_W:0] hold_slave_seen();
+    return hold_external ? {dut.ext_slave_valid_q[0], dut.ext_slave_q[0]} :
+        {dut.slave_valid[0], dut.slave_port[0]};
+  endfunction
+
+  // Started from the test rather than as a process of its own, so that the
+  // random streams of the other tests stay as they were
+  task automatic hold_monitor();
+    forever begin
+      bit announce;
+      @(posedge clk);
+      if (!(rst_n && hold_watch)) continue;
+      if (hold_slave_seen() != hold_slave_last && hold_moved_at < 0) hold_moved_at = cycle;
+      hold_slave_last = hold_slave_seen();
+      if (tx_hold[0] && !hold_was && hold_rose_at < 0) hold_rose_at = cycle;
+      if (!tx_hold[0] && hold_was && !hold_refreshed) fail("hold of domain 0 fell before the refresh");
+      hold_was = tx_hold[0];
+      if (rx_valid && rx_ready && rx.msg_type == MSG_ANNOUNCE && 32'(rx.port) == HOLD_NEW &&
+          hold_moved_at >= 0) begin
+        hold_refreshed = 1;
+      end
+      announce = tx_valid && tx.kind == TXK_ANNOUNCE && tx.domain == '0;
+      if (announce && !hold_tx_was && hold_rose_at >= 0 && !hold_refreshed) hold_asked++;
+      hold_tx_was = announce;
+      if (announce && tx_ready && tx_retry) hold_back++;
+      if (announce && tx_ready && !tx_retry) begin
+        hold_sent.push_back(tx);
+        hold_sent_len.push_back(int'(pt_len[0]));
+      end
+    end
+  endtask
+
+  task automatic hold_case(input bit external_mode);
+    ann_t a, b;
+    logic [63:0] path_b[$];
+    wc_tx_body_announce_t body;
+    int seq, n;
+    a = gm_ann(8'd100, HOLD_GM_A, 1, 64'h0000_0000_0000_0A0A);
+    b = gm_ann(8'd50, HOLD_GM_B, 2, 64'h0000_0000_0000_0B0B);
+    path_b = '{64'hB0B0_0000_0000_0001, 64'hB0B0_0000_0000_0002, 64'hB0B0_0000_0000_0003};
+
+    default_regs();
+    reset_dut();
+    neighbors_all();
+    if (external_mode) begin
+      wc_regs_t r;
+      r = regs;
+      r.external_port_config[0] = 1'b1;
+      set_regs(r);
+      for (int p = 0; p < NP; p++) write_desired(p, 0, (p == HOLD_OLD) ? ROLE_SLAVE : ROLE_MASTER);
+    end
+    send_announce(HOLD_OLD, 0, a, '{64'hA1, 64'hA2});
+    send_announce(HOLD_OLD, 0, a, '{64'hA1, 64'hA2});
+    check_all("hold: A is grandmaster");
+    if (tx_hold[0]) fail("hold: domain 0 holds with its path refreshed");
+
+    // A's Announce, raised and kept waiting by the message engine
+    tx_ready_pct = 0;
+    hold_follow = 1;
+    seq = m_seq_announce[0][HOLD_MASTER];
+    fire(TMR_ANNOUNCE_TX, HOLD_MASTER, 0);
+    n = 0;
+    while (!tx_valid && n < 200) begin
+      @(negedge clk);
+      n++;
+    end
+    body = wc_tx_body_announce_t'(tx.body);
+    if (!tx_valid || tx.kind != TXK_ANNOUNCE || body.gm_identity != HOLD_GM_A)
+      fail("hold: no Announce request with A's vector");
+
+    // B takes over
+    hold_external = external_mode;
+    hold_refreshed = 0;
+    hold_was = 0;
+    hold_tx_was = 1;
+    hold_slave_last = hold_slave_seen();
+    hold_moved_at = -1;
+    hold_rose_at = -1;
+    hold_asked = 0;
+    hold_back = 0;
+    hold_sent = {};
+    hold_sent_len = {};
+    hold_watch = 1;
+    if (external_mode) begin
+      write_desired(HOLD_NEW, 0, ROLE_SLAVE);
+      write_desired(HOLD_OLD, 0, ROLE_MASTER);
+      repeat (60) @(negedge clk);
+    end else begin
+      send_announce(HOLD_NEW, 0, b);
+    end
+
+    // The held request goes back with its sequenceId, and a tick meanwhile asks for nothing
+    if (hold_moved_at < 0) fail("hold: the slave port did not move");
+    if (hold_rose_at < 0) fail("hold: domain 0 did not hold");
+    else if (hold_rose_at > hold_moved_at)
+      fail($sformatf("hold: rose %0d cycles after the slave port moved", hold_rose_at - hold_moved_at));
+    if (hold_back != 1) fail($sformatf("hold: %0d hand-backs of A's Announce, expected 1", hold_back));
+    foreach (exp_tx[i]) begin
+      if (exp_tx[i].kind == TXK_ANNOUNCE && exp_tx[i].domain == '0) begin
+        exp_tx.delete(i);
+        m_seq_announce[0][HOLD_MASTER]--;
+        break;
+      end
+    end
+    fire(TMR_ANNOUNCE_TX, HOLD_MASTER, 0);
+    repeat (200) @(negedge clk);
+    if (!tx_hold[0]) fail("hold: domain 0 stopped holding before the refresh");
+    if (hold_asked != 0)
+      fail($sformatf("hold: %0d Announces of domain 0 asked for before the refresh", hold_asked));
+
+    // B's next Announce refreshes the path; the next tick sends B's vector
+    tx_ready_pct = 50;
+    send_announce(HOLD_NEW, 0, b, path_b);
+    repeat (20) @(negedge clk);
+    if (!hold_refreshed) fail("hold: B's Announce was not taken");
+    if (tx_hold[0]) fail("hold: domain 0 still holds after the refresh");
+    fire(TMR_ANNOUNCE_TX, HOLD_MASTER, 0);
+    repeat (200) @(negedge clk);
+    hold_watch = 0;
+    if (hold_sent.size() != 1) begin
+      fail($sformatf("hold: %0d Announces of domain 0 sent, expected 1", hold_sent.size()));
+    end else begin
+      body = wc_tx_body_announce_t'(hold_sent[0].body);
+      if (body.gm_identity != HOLD_GM_B || body.steps_removed != 16'd3)
+        fail($sformatf("hold: Announce after the refresh has grandmaster %h stepsRemoved %0d",
+                       body.gm_identity, body.steps_removed));
+      if (hold_sent_len[0] != path_b.size() + 1)
+        fail($sformatf("hold: Announce after the refresh sees a path of %0d entries, expected %0d",
+                       hold_sent_len[0], path_b.size() + 1));
+      if (hold_sent[0].ref_id != 16'(seq))
+        fail($sformatf("hold: Announce after the refresh has sequenceId %0d, expected %0d",
+                       hold_sent[0].ref_id, seq));
+    end
+    $display("hold %s: slave moved at %0d, hold rose at %0d, %0d cycle(s) later",
+             external_mode ? "external" : "BMCA", hold_moved_at, hold_rose_at,
+             hold_rose_at - hold_moved_at);
+    check_all(external_mode ? "hold: external, after the refresh" : "hold: after the refresh");
+    hold_follow = 0;
+  endtask
+
+  task automatic test_hold();
+    fork
+      hold_monitor();
+    join_none
+    hold_case(0);
+    hold_case(1);
+    default_regs();
+    reset_dut();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "compare": test_compare();
@@ -843,6 +1019,7 @@
       "retry": test_retry();
       "withdraw": test_withdraw();
       "path_change": test_path_change();
+      "hold": test_hold();
       default: fail({"no test named ", name});
     endcase
   endtask

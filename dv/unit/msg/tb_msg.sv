@@ -52,6 +52,7 @@ module tb_msg;
   wc_tx_req_t bmca_tx = '0;
   logic bmca_tx_retry;
   logic bmca_tx_room[NP];
+  logic bmca_tx_hold[ND];
   logic tmr_valid;
   wc_tmr_evt_t tmr;
   logic sync_tmr_set_valid = 0, sync_tmr_set_ready;
@@ -121,6 +122,7 @@ module tb_msg;
       .bmca_tx_ready     (bmca_tx_ready),
       .bmca_tx_retry     (bmca_tx_retry),
       .bmca_tx_room      (bmca_tx_room),
+      .bmca_tx_hold      (bmca_tx_hold),
       .tmr_valid         (tmr_valid),
       .tmr               (tmr),
       .sync_tmr_set_valid(sync_tmr_set_valid),
@@ -209,7 +211,10 @@ module tb_msg;
         log_signaling[p][d] = 8'h00;
       end
     end
-    for (int d = 0; d < ND; d++) path_tlv[d] = 0;
+    for (int d = 0; d < ND; d++) begin
+      path_tlv[d] = 0;
+      bmca_tx_hold[d] = 0;
+    end
   end
 
   // ------------------------------------------------------------------
@@ -3647,6 +3652,144 @@ module tb_msg;
     check_tx_counts();
   endtask
 
+  // Announces held back by wc_bmca after a slave change. A request that waits
+  // behind flag jobs and whose domain's hold rises before its pick is handed
+  // back with retry and builds no frame. A Signaling of that domain and an
+  // Announce picked before the hold are built.
+  task automatic fill_builder();
+    for (int d = 0; d < ND; d++) send_sync({NP{1'b1}}, d, 16'($urandom));
+  endtask
+
+  // Offer while the builder is busy and a job waits, so no pick can follow in
+  // the next cycle; the hold of the domain rises at the negedge after that.
+  task automatic bmca_offer_held(input wc_tx_req_t r, input bit raise_hold, output bit picked,
+                                 output bit handed_back);
+    int n;
+    n = 0;
+    while (!(dut.u_pending.job_valid && !dut.u_pending.job_ready) && n < 2000) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= 2000) fail("the builder was never busy with a job waiting");
+    bmca_tx = r;
+    bmca_tx_valid = 1;
+    @(negedge clk);
+    picked = dut.u_pending.bmca_picked;
+    if (bmca_tx_ready) fail("request answered in its first cycle behind a busy builder");
+    if (raise_hold) bmca_tx_hold[r.domain] = 1;
+    handed_back = 0;
+    n = 0;
+    forever begin
+      #0.5;
+      if (bmca_tx_ready) begin
+        handed_back = bmca_tx_retry;
+        break;
+      end
+      @(negedge clk);
+      if (++n > 20000) begin
+        fail("BMCA request never answered");
+        break;
+      end
+    end
+    @(negedge clk);
+    bmca_tx_valid = 0;
+  endtask
+
+  task automatic test_bmca_hold();
+    wc_tx_req_t r;
+    wc_tx_body_announce_t body;
+    bit picked, handed_back;
+    int p, frames_before;
+    p = 4;
+    load_gm_fields();
+    set_path(0, 1'b1, 2);
+    for (int q = 0; q < NP; q++) ready_pct[q] = 60;
+
+    // Announce kept from its pick by Syncs, then its domain holds
+    body = random_announce();
+    r = '0;
+    r.port_mask = MAX_PORTS'(1) << p;
+    r.domain = DOMAIN_W'(0);
+    r.kind = TXK_ANNOUNCE;
+    r.ref_id = 16'h0501;
+    r.body = TX_BODY_W'(body);
+    fill_builder();
+    frames_before = frames_kind[p][TXK_ANNOUNCE];
+    bmca_offer_held(r, 1, picked, handed_back);
+    if (picked) fail("the Announce was picked before its hold rose");
+    if (!handed_back) fail("an Announce of a holding domain was not handed back with retry");
+    drain(40000);
+    if (frames_kind[p][TXK_ANNOUNCE] != frames_before)
+      fail("a frame was built from an Announce handed back for its hold");
+
+    // A Signaling of the holding domain goes out
+    r.kind = TXK_SIGNALING;
+    r.ref_id = 16'h0502;
+    r.body = '0;
+    bmca_frames[p].push_back(model_bmca_frame(TXK_SIGNALING, p, 0, 16'h0502, body));
+    fill_builder();
+    bmca_offer_held(r, 1, picked, handed_back);
+    if (handed_back) fail("a Signaling was handed back for the hold of its domain");
+    drain(40000);
+
+    // An Announce of another domain is not held by domain 0
+    r.kind = TXK_ANNOUNCE;
+    r.domain = DOMAIN_W'(1);
+    r.ref_id = 16'h0503;
+    r.body = TX_BODY_W'(body);
+    bmca_frames[p].push_back(model_bmca_frame(TXK_ANNOUNCE, p, 1, 16'h0503, body));
+    fill_builder();
+    bmca_offer_held(r, 0, picked, handed_back);
+    if (handed_back) fail("an Announce was handed back for the hold of another domain");
+    drain(40000);
+    bmca_tx_hold[0] = 0;
+
+    // Announce picked before the hold rises is built as requested
+    r.domain = DOMAIN_W'(0);
+    r.ref_id = 16'h0504;
+    bmca_frames[p].push_back(model_bmca_frame(TXK_ANNOUNCE, p, 0, 16'h0504, body));
+    wait_cycles(50);
+    @(negedge clk);
+    bmca_tx = r;
+    bmca_tx_valid = 1;
+    begin
+      int n;
+      n = 0;
+      while (!dut.u_pending.bmca_picked && !bmca_tx_ready && n < 2000) begin
+        @(negedge clk);
+        n++;
+      end
+      if (!dut.u_pending.bmca_picked) fail("an Announce with an idle builder was not picked");
+      bmca_tx_hold[0] = 1;
+      handed_back = 0;
+      n = 0;
+      forever begin
+        #0.5;
+        if (bmca_tx_ready) begin
+          handed_back = bmca_tx_retry;
+          break;
+        end
+        @(negedge clk);
+        if (++n > 20000) begin
+          fail("picked Announce never done");
+          break;
+        end
+      end
+      @(negedge clk);
+      bmca_tx_valid = 0;
+    end
+    if (handed_back) fail("a picked Announce was handed back");
+    drain(40000);
+    bmca_tx_hold[0] = 0;
+
+    for (int q = 0; q < NP; q++) begin
+      if (bmca_frames[q].size() != 0)
+        fail($sformatf("port %0d: %0d requested frames not sent", q, bmca_frames[q].size()));
+    end
+    expect_count("Announce and Signaling frames sent", bmca_sent, 3);
+    check_tx_counts();
+  endtask
+
   // An Announce in a slot keeps its path, so pt_busy covers it to tlast
   always @(posedge clk) begin
     for (int p = 0; p < NP; p++) begin
@@ -3690,6 +3833,7 @@ module tb_msg;
       "onestep_leave": test_onestep_leave();
       "onestep_cancel_pick": test_onestep_cancel_pick();
       "fup_wait": test_fup_wait();
+      "bmca_hold": test_bmca_hold();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     wait_cycles(20);
