@@ -56,6 +56,10 @@ Ports
    * - ``tx_retry``, ``tx_room[NP]``
      - in
      - request handed back (with ``tx_ready``), ports that would take a request
+   * - ``tx_hold[ND]``
+     - out
+     - the domain's Announces wait for its path (see Path trace), so ``wc_msg``
+       hands back an Announce request of the domain that it has not picked
    * - ``sync_timeout[ND]``
      - in
      - pulse from ``wc_sync`` at a Sync receipt timeout of the domain's slave port
@@ -366,18 +370,27 @@ of a domain changes to another port, the domain's path waits: master ports
 send no Announce until an Announce from the new slave port has refreshed the
 path. A change of path is applied only while no Announce of the domain is in a
 transmit slot (``pt_busy[d]`` low) or held as a request for ``wc_msg``, so a
-frame is built and sent with one path and one length. Such a frame or request
-was made before the slave change, and it goes out with the vector and path
-from before it.
+frame is built and sent with one path and one length. A frame that ``wc_msg``
+had already picked before the slave change goes out with the vector and path
+from before it, because a picked frame is never withdrawn.
 
-After any change of the slave port, to another port or to none, the domain
-also waits until the streamer's view has taken the new path. An Announce
-request that is being prepared when the domain starts to wait is not handed to
-``wc_msg``, and its sequenceId is taken back, so the port's next Announce
-carries it. For example, when B's Announce moves the slave port from port 0 to
-port 9 while an Announce of A is still in a slot of port 3, no Announce of the
-domain is requested until that frame has left and B's next Announce has
-refreshed the path.
+After any change of the slave port, to another port or to none, the domain also
+waits until the streamer's view has taken the new path. ``tx_hold[d]`` is high
+while the domain waits or changes mode, as the sequencer sees it. It also takes
+in the slave event, so it rises in the cycle in which the sequencer's slave
+port of the domain changes, in a BMCA domain one cycle before ``port_role``
+shows the change. In an external domain that is the cycle after the
+``DESIRED_ROLE`` write or capability change that moves the slave port, the same
+cycle in which ``port_role`` changes. An Announce request that is being
+prepared when the domain starts to wait is not handed to ``wc_msg``. One that
+``wc_msg`` holds but has not picked is handed back (``tx_ready`` with
+``tx_retry``), and the flag that this sets again is dropped while the domain
+waits. In both cases the sequenceId is taken back, so the port's next Announce
+carries it with the new vector and path. For example, when B's Announce moves
+the slave port from port 0 to port 9 while an Announce of A waits in ``wc_msg``
+for port 3, that request is handed back, and no Announce of the domain is
+requested until B's next Announce has refreshed the path. An Announce of A
+already in a slot of port 3 leaves first, and the path changes after it.
 
 ``pt_len[d]`` is ``M`` of the applied path, or 0 for an Announce without the
 TLV. ``wc_msg`` reads beat ``j`` of domain ``d`` with ``pt_rd_*``, and the data
@@ -575,6 +588,13 @@ reset.
    * - ``bmca_tx``
      - Announce requests as grandmaster and behind a slave port, with
        back-pressure on ``tx_ready``
+   * - ``bmca_hold``
+     - an Announce request of the old grandmaster held by the message engine
+       while a better grandmaster's Announce moves the slave port, and the same
+       with the slave port moved by ``DESIRED_ROLE``. ``tx_hold`` rises in the
+       cycle in which the slave port changes, stays high until the refresh, the
+       request is handed back and not asked for again, and the next Announce
+       has the new vector, the new path and the sequenceId taken back
    * - ``bmca_retry``, ``bmca_retry_small``
      - requests handed back at random and ports without room at random, twice
        over every port and domain so that the sequenceIds are checked, then one

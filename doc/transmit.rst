@@ -70,10 +70,10 @@ the unit interfaces, and a request is taken in the cycle where ready is high.
      - becomes a job when its port has a free slot and either no flag can be
        picked or one flag job has been picked since it arrived (see
        Scheduling); the builder reads its body and ``ref_id`` (the
-       sequenceId) in place. A request whose port has both slots busy is
-       handed back at once (``bmca_tx_retry``)
-     - when its frame is built or abandoned, or in the cycle it arrives if it is
-       handed back
+       sequenceId) in place. A request whose port has both slots busy, or an
+       Announce of a domain with ``bmca_tx_hold`` high, is handed back
+       (``bmca_tx_retry``) instead of picked
+     - when its frame is built or abandoned, or in the cycle it is handed back
    * - any other kind
      - lowest set bit
      - nothing is sent, a discard with reason ``RSN_TYPE`` is counted
@@ -95,6 +95,15 @@ counted, and ``wc_bmca`` asks again with the same sequenceId once the port
 shows room. For example, with port 2 stalled behind two Syncs, an Announce for
 port 2 is handed back in the cycle it arrives, and Announces for ports 0 and 5
 offered after it go out at once.
+
+An Announce request can also wait a build or two for its pick while the
+builder is busy with flag jobs. If ``bmca_tx_hold`` of its domain rises in
+that time, because the domain's slave port has changed, the request is handed
+back in the same way instead of picked, since it carries the old grandmaster's
+vector. ``wc_bmca`` asks again and drops the request while the domain waits,
+so the port's next Announce carries the new vector and path (see the BMCA
+specification, Path trace). Signaling requests and requests already picked are
+not affected. The ``msg_bmca_hold`` unit test covers the three cases.
 
 The Sync ref_id of a domain is kept in its ref word of the context RAM. A
 Sync request puts its ref_id into a one-entry buffer, which is written to the

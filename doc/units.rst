@@ -164,6 +164,7 @@ arithmetic section of the specification.
    pdelay_tx_valid, pdelay_tx, pdelay_tx_ready     requests from wc_pdelay
    bmca_tx_valid, bmca_tx, bmca_tx_ready           requests from wc_bmca
    bmca_tx_retry, bmca_tx_room [NP]                request handed back, ports with room
+   bmca_tx_hold [ND]                               from wc_bmca, the domain's Announces wait
    tmr_valid, tmr
    sync_tmr_set_valid, sync_tmr_set, sync_tmr_set_ready
    bmca_tmr_set_valid, bmca_tmr_set, bmca_tmr_set_ready
@@ -190,6 +191,7 @@ arithmetic section of the specification.
    tmr_valid, tmr, tmr_set_valid, tmr_set, tmr_set_ready
    tx_valid, tx (wc_tx_req_t), tx_ready            Announce and Signaling requests to wc_msg
    tx_retry, tx_room [NP]                          request handed back, ports with room
+   tx_hold [ND]                                    the domain's Announces wait for its path
    sync_timeout [ND]                               from wc_sync, pulse
    pt_rd_valid, pt_rd_domain, pt_rd_beat, pt_rd_ready, pt_rd_data
    pt_len [ND], pt_busy [ND]
@@ -200,7 +202,8 @@ The BMCA specification gives the behaviour of these ports. A request on
 ``tx`` is held until ``wc_msg`` has built its frame, and ``wc_msg`` reads its
 body in place. ``wc_msg`` hands a request back, with ``tx_ready`` and
 ``tx_retry`` high together, when its port has no free slot, and ``wc_bmca``
-then asks again once ``tx_room`` of the port is high.
+then asks again once ``tx_room`` of the port is high. It also hands back an
+Announce that it has not picked while ``tx_hold`` of its domain is high.
 
 ``wc_csr #(CFG)``::
 

@@ -65,12 +65,11 @@ Open items that are not test failures
   terms are written. That wait has not been measured.
 - The two-relay change of ``wc_sync`` had no design review of its own
   (design review page, Findings of verification at the ports).
-- An Announce request that ``wc_bmca`` handed to ``wc_msg`` before a
-  slave-port change is built with the old grandmaster's vector and path and
-  leaves after the change, because a handed request cannot be withdrawn.
-  After a slave-port change a domain sends no Announce until every Announce
-  of the domain already in a slot has left, so one stalled MAC delays the
-  domain's Announces.
+- An Announce that ``wc_msg`` picked before a slave-port change is built with
+  the old grandmaster's vector and path and leaves after the change, because a
+  picked frame is never withdrawn. After a slave-port change a domain sends no
+  Announce until every Announce of the domain already in a slot has left, so
+  one stalled MAC delays the domain's Announces.
 - A trigger or PPS setting written between a recompute's commit decision and
   its arm step can still let one edge of the old schedule out, if that edge
   falls due before the recompute that the write queued. The time I/O
