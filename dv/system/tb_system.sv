@@ -642,6 +642,7 @@ module tb_system;
   `include "sys_tests_flow.svh"
   `include "sys_tests_relay.svh"
   `include "sys_tests_bmca.svh"
+  `include "sys_tests_stress_onestep.svh"
 
   initial begin
     string test;
@@ -770,6 +771,10 @@ module tb_system;
       "trigger_write":
       fork
         test_trigger_write();
+      join
+      "onestep_roles":
+      fork
+        test_onestep_roles();
       join
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
