@@ -252,6 +252,27 @@ Tests
        master role sends or counts its Sync at most once
      - Transmit side: Replacement and withdrawal, One-step Sync, Best master
        selection
+   * - ``sys_onestep_roles``
+     - Domain 0 under the BMCA with one-step transmit on every port and 40
+       random rounds. Grandmaster A behind a random port sends a one-step
+       Sync, and a better grandmaster on another port, or A again worse than
+       this system or better, is announced ending 10 ns to 3 us before or
+       after it. Some rounds add a second Sync of A once the roles have
+       settled. Random ports get a 1518-byte frame, a held or slowed stream
+       or a held MAC queue, and in half of the rounds with a new grandmaster
+       its port has both frame-buffer slots held by Pdelay frames. No Sync
+       leaves A's port, and none is relayed when A's port left the slave role
+       at least 1 us before the Sync ended. Every Sync leaves each port at
+       most once, a port that stayed master sends it or counts it withdrawn,
+       and the port that left the master role never sends it from full slots
+       and counts it once when the Announce came 1.5 us or more after it.
+       Two-step Syncs get exactly one Follow_Up and one-step Syncs none, with
+       the correction against the residence at the pins. Two GMII ports that
+       send one Sync one-step differ in correction by their SFD times within
+       two counts. A lone withdrawal shows ``RSN_REPLACED`` in
+       ``LAST_DISCARD``
+     - Transmit side: Replacement and withdrawal, One-step Sync; Sync relay:
+       Pairing; Best master selection
    * - ``sys_path_wait``
      - Announce every 2^-12 s on four ports. Five times a better grandmaster
        with one to four path entries is announced on the other of ports 1 and

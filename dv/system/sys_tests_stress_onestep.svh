@@ -175,6 +175,9 @@ task automatic test_onestep_roles();
   int rounds_early;
   int full_rounds;
   int reasons_read;
+  int pairs_checked;
+  real worst_pair;
+  real count_ns;
   ports = '1;
   port_a = $urandom_range(NP - 1, 0);
   priority_a = 8'd200;
@@ -190,6 +193,9 @@ task automatic test_onestep_roles();
   rounds_early = 0;
   full_rounds = 0;
   reasons_read = 0;
+  pairs_checked = 0;
+  worst_pair = 0.0;
+  count_ns = real'(ONESTEP_INCREMENT) / 65536.0;
 
   // Domain 0 under the BMCA, one-step on every port
   reg_write(A_EXT_PORT_CFG, 32'h0);
@@ -225,6 +231,9 @@ task automatic test_onestep_roles();
     int relayed;
     bit leaving[NP];
     int sent[NP][2];
+    int reference_port[2];
+    logic [63:0] reference_corr[2];
+    realtime reference_sfd[2];
     bit full;
 
     // Grandmaster A, better than every earlier one, behind port_a
@@ -367,6 +376,7 @@ task automatic test_onestep_roles();
     end
 
     // Each Sync on the wire names its upstream Sync by its origin, or by its Follow_Up's
+    foreach (reference_port[u]) reference_port[u] = -1;
     for (int p = 0; p < NP; p++) begin
       sent[p][0] = 0;
       sent[p][1] = 0;
@@ -405,6 +415,26 @@ task automatic test_onestep_roles();
           if (upstream >= 0)
             check_correction(s.corr, rx_time[upstream], s.sfd, $sformatf(
                              "%s: one-step Sync %0d of port %0d", tag, s.seq, p));
+
+          // Two GMII ports relaying one Sync differ by their egress times, each sampled within
+          // one count, so by two counts at most beyond the pins
+          if (upstream >= 0 && p < NG && reference_port[upstream] < 0) begin
+            reference_port[upstream] = p;
+            reference_corr[upstream] = s.corr;
+            reference_sfd[upstream] = s.sfd;
+          end else if (upstream >= 0 && p < NG) begin
+            real expected;
+            real seen;
+            real bound;
+            expected = (s.sfd - reference_sfd[upstream]) * peer_scale;
+            seen = real'($signed(s.corr - reference_corr[upstream])) / 65536.0;
+            bound = 2.0 * count_ns + 1.0 + 1.0e-4 * abs_real(expected);
+            check(abs_real(seen - expected) <= bound, $sformatf(
+                  "%s: one-step Syncs of ports %0d and %0d differ by %.1f ns of correction and %.1f ns at the pins, beyond %.1f",
+                  tag, p, reference_port[upstream], seen, expected, bound));
+            if (abs_real(seen - expected) > worst_pair) worst_pair = abs_real(seen - expected);
+            pairs_checked++;
+          end
         end
       end
 
@@ -492,6 +522,8 @@ task automatic test_onestep_roles();
   $display("onestep roles: Syncs seen %0d one-step, %0d two-step (%0d fallbacks), %0d Follow_Ups, %0d withdrawn from the old master port, %0d of them with LAST_DISCARD read",
            one_step_seen, two_step_seen, fallback_seen, follow_ups_seen, withdrawn_seen,
            reasons_read);
+  $display("onestep roles: %0d pairs of GMII one-step Syncs compared, worst %.1f ns off the pins",
+           pairs_checked, worst_pair);
   $display("onestep roles: perturbing Announce ended at%s ns after the Sync of A", offsets);
   check(one_step_seen > 0, "no one-step Sync left any port");
   foreach (peer_on[p]) peer_on[p] = 1'b0;
