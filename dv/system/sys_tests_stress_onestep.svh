@@ -1,9 +1,9 @@
 // One-step Syncs across grandmaster and role changes, a randomized stress of tb_system
 
-localparam logic [63:0] STRESS_GM_A = 64'h0000_0A0A_5151_0000;
-localparam logic [63:0] STRESS_GM_B = 64'h0000_0B0B_5252_0000;
-localparam int STRESS_ROUNDS = 40;
-localparam logic [7:0] STRESS_A_WORSE = 8'd250;
+localparam logic [63:0] OS_STRESS_GM_A = 64'h0000_0A0A_5151_0000;
+localparam logic [63:0] OS_STRESS_GM_B = 64'h0000_0B0B_5252_0000;
+localparam int OS_STRESS_ROUNDS = 40;
+localparam logic [7:0] OS_STRESS_A_WORSE = 8'd250;
 
 // A role change counts as done before a Sync ends when the Announce that causes it ended at
 // least this long before. The roles settle within 200 cycles of the accepted Announce, and the
@@ -27,21 +27,21 @@ typedef struct {
   logic [79:0] origin;
   int marked;
   realtime sfd;
-} stress_sync_t;
+} os_stress_sync_t;
 
 typedef struct {
   logic [15:0] seq;
   logic [79:0] origin;
-} stress_fup_t;
+} os_stress_fup_t;
 
-stress_sync_t stress_syncs[NP][$];
-stress_fup_t stress_fups[NP][$];
+os_stress_sync_t os_stress_syncs[NP][$];
+os_stress_fup_t os_stress_fups[NP][$];
 
 // Syncs at the transmit pins and Follow_Ups taken from the stream
-for (genvar p = 0; p < NP; p++) begin : g_stress_log
+for (genvar p = 0; p < NP; p++) begin : g_os_stress_log
   initial begin
     forever begin
-      stress_sync_t s;
+      os_stress_sync_t s;
       @(mon_frames[p]);
       if ({mon_frame[p][12], mon_frame[p][13]} != GPTP_ETHERTYPE) continue;
       if (mon_frame[p][14][3:0] != MSG_SYNC) continue;
@@ -52,7 +52,7 @@ for (genvar p = 0; p < NP; p++) begin : g_stress_log
       for (int b = 0; b < 10; b++) s.origin[79-8*b-:8] = mon_frame[p][48+b];
       s.marked = mon_marked[p];
       s.sfd = mon_sfd[p];
-      stress_syncs[p].push_back(s);
+      os_stress_syncs[p].push_back(s);
     end
   end
 
@@ -60,27 +60,27 @@ for (genvar p = 0; p < NP; p++) begin : g_stress_log
     int seen;
     seen = 0;
     forever begin
-      stress_fup_t f;
+      os_stress_fup_t f;
       @(posedge clk);
       if (sink_frames[p] == seen) continue;
       seen = sink_frames[p];
       if (sink_frame[p][14][3:0] != MSG_FOLLOW_UP) continue;
       f.seq = {sink_frame[p][44], sink_frame[p][45]};
       for (int b = 0; b < 10; b++) f.origin[79-8*b-:8] = sink_frame[p][48+b];
-      stress_fups[p].push_back(f);
+      os_stress_fups[p].push_back(f);
     end
   end
 end
 
 // One-step Sync of A whose origin nanoseconds carry its sequenceId, so that every relay names
 // the upstream Sync it came from
-function automatic logic [79:0] stress_origin(input logic [15:0] seq);
+function automatic logic [79:0] os_stress_origin(input logic [15:0] seq);
   return {UPSTREAM_ORIGIN[79:32], UPSTREAM_ORIGIN[31:0] + 32'(seq)};
 endfunction
 
-task automatic stress_send_sync(input int p, input logic [15:0] seq, input bit wait_done);
+task automatic os_stress_send_sync(input int p, input logic [15:0] seq, input bit wait_done);
   logic [79:0] origin;
-  origin = stress_origin(seq);
+  origin = os_stress_origin(seq);
   build_ptp(p, MSG_SYNC, SDO_GPTP, 8'd0, 76, seq, 16'h0008, 60);
   put48(48, origin[79:32]);
   put32(54, origin[31:0]);
@@ -90,7 +90,7 @@ task automatic stress_send_sync(input int p, input logic [15:0] seq, input bit w
 endtask
 
 // Offset of a perturbing Announce from the Sync, in ns: either sign, 10 ns to 3 us
-function automatic real stress_offset();
+function automatic real os_stress_offset();
   real magnitude;
   magnitude = 10.0 ** (1.0 + 2.5 * real'($urandom_range(1000, 0)) / 1000.0);
   return ($urandom_range(1, 0) == 1) ? magnitude : -magnitude;
@@ -98,7 +98,7 @@ endfunction
 
 // MAC trouble for one round: a maximum-size frame in some MACs, and on others a stream held
 // or slowed, or the MAC queue held, for a random time
-task automatic stress_mac_load(input int port_a, input int port_full, output string what);
+task automatic os_stress_mac_load(input int port_a, input int port_full, output string what);
   what = "";
   for (int p = 0; p < NP; p++) begin
     int pick;
@@ -135,7 +135,7 @@ endtask
 
 // Both frame-buffer slots of port p taken by Pdelay frames stuck on a stream held low: the
 // Pdelay_Resp_Follow_Up of a first request, and the Pdelay_Resp of a second
-task automatic stress_fill_slots(input int p, input int round);
+task automatic os_stress_fill_slots(input int p, input int round);
   int frames;
   int waited;
   frames = sink_frames[p];
@@ -152,7 +152,7 @@ task automatic stress_fill_slots(input int p, input int round);
   wait_cycles(1000);
 endtask
 
-task automatic stress_roles_expect(input int slave, input string when);
+task automatic os_stress_roles_expect(input int slave, input string when);
   logic [31:0] expected;
   expected = 0;
   for (int p = 0; p < NP; p++) expected[2*p+:2] = (p == slave) ? ROLE_SLAVE : ROLE_MASTER;
@@ -205,7 +205,7 @@ task automatic test_onestep_roles();
   quiet_pdelay(ports);
   $display("onestep roles: grandmaster A behind port %0d", port_a);
 
-  for (int round = 0; round < STRESS_ROUNDS; round++) begin
+  for (int round = 0; round < OS_STRESS_ROUNDS; round++) begin
     perturb_e kind;
     int port_b;
     int perturb_port;
@@ -238,10 +238,10 @@ task automatic test_onestep_roles();
 
     // Grandmaster A, better than every earlier one, behind port_a
     priority_a = priority_a - 8'd3;
-    build_announce(port_a, 8'd0, priority_a, 16'd0, STRESS_GM_A, 0, 0);
+    build_announce(port_a, 8'd0, priority_a, 16'd0, OS_STRESS_GM_A, 0, 0);
     rx_send(port_a, 1'b0, -1, 1'b1);
     wait_cycles(300);
-    stress_roles_expect(port_a, $sformatf("behind grandmaster A, round %0d", round));
+    os_stress_roles_expect(port_a, $sformatf("behind grandmaster A, round %0d", round));
     reg_read(A_ROLE, roles_before);
 
     // The perturbation of this round
@@ -252,30 +252,30 @@ task automatic test_onestep_roles();
       PERTURB_B: begin
         perturb_port = port_b;
         perturb_priority = priority_a - 8'd1;
-        perturb_gm = STRESS_GM_B + 64'(round);
+        perturb_gm = OS_STRESS_GM_B + 64'(round);
       end
       PERTURB_A_WORSE: begin
         perturb_port = port_a;
-        perturb_priority = STRESS_A_WORSE;
-        perturb_gm = STRESS_GM_A;
+        perturb_priority = OS_STRESS_A_WORSE;
+        perturb_gm = OS_STRESS_GM_A;
       end
       default: begin
         perturb_port = port_a;
         perturb_priority = priority_a - 8'd1;
-        perturb_gm = STRESS_GM_A;
+        perturb_gm = OS_STRESS_GM_A;
       end
     endcase
-    target = stress_offset();
+    target = os_stress_offset();
 
     for (int p = 0; p < NP; p++) begin
-      sync_mark[p] = stress_syncs[p].size();
-      fup_mark[p] = stress_fups[p].size();
+      sync_mark[p] = os_stress_syncs[p].size();
+      fup_mark[p] = os_stress_fups[p].size();
       for (int slot = 0; slot < 8; slot++) counter_read(24 * p + 16 + slot, other_before[p][slot]);
       discards_before[p] = other_before[p][0];
     end
     full = kind == PERTURB_B && $urandom_range(1, 0) == 1;
-    if (full) stress_fill_slots(port_b, round);
-    stress_mac_load(port_a, full ? port_b : -1, load);
+    if (full) os_stress_fill_slots(port_b, round);
+    os_stress_mac_load(port_a, full ? port_b : -1, load);
     if (full) begin
       load = {load, $sformatf(" slots-full@%0d", port_b)};
       full_rounds++;
@@ -291,9 +291,9 @@ task automatic test_onestep_roles();
         build_announce(perturb_port, 8'd0, perturb_priority, 16'd0, perturb_gm, 0, 0);
         rx_send(perturb_port, 1'b0, -1, 1'b0);
         #(lead);
-        stress_send_sync(port_a, 16'(2 * round), 1'b0);
+        os_stress_send_sync(port_a, 16'(2 * round), 1'b0);
       end else begin
-        stress_send_sync(port_a, 16'(2 * round), 1'b0);
+        os_stress_send_sync(port_a, 16'(2 * round), 1'b0);
         #(-lead);
         build_announce(perturb_port, 8'd0, perturb_priority, 16'd0, perturb_gm, 0, 0);
         rx_send(perturb_port, 1'b0, -1, 1'b0);
@@ -310,12 +310,12 @@ task automatic test_onestep_roles();
       rx_send(port_a, 1'b0, -1, 1'b1);
       announce_end = rx_end[port_a];
       if (-target > line_time(port_a, 94)) #(-target - line_time(port_a, 94));
-      stress_send_sync(port_a, 16'(2 * round), 1'b1);
+      os_stress_send_sync(port_a, 16'(2 * round), 1'b1);
       sync_end = rx_end[port_a];
       rx_time[0] = rx_sfd[port_a];
       actual = announce_end - sync_end;
     end else begin
-      stress_send_sync(port_a, 16'(2 * round), 1'b1);
+      os_stress_send_sync(port_a, 16'(2 * round), 1'b1);
       sync_end = rx_end[port_a];
       rx_time[0] = rx_sfd[port_a];
       if (target > line_time(port_a, 82)) #(target - line_time(port_a, 82));
@@ -336,7 +336,7 @@ task automatic test_onestep_roles();
       settled = ((announce_end > sync_end) ? announce_end : sync_end) + ROLE_WINDOW_NS +
           real'($urandom_range(4000, 0));
       if (settled - line_time(port_a, 94) > $realtime) #(settled - line_time(port_a, 94) - $realtime);
-      stress_send_sync(port_a, 16'(2 * round + 1), 1'b1);
+      os_stress_send_sync(port_a, 16'(2 * round + 1), 1'b1);
       rx_time[1] = rx_sfd[port_a];
       syncs = 2;
     end
@@ -381,21 +381,21 @@ task automatic test_onestep_roles();
       sent[p][0] = 0;
       sent[p][1] = 0;
       leaving[p] = p != port_a && roles_after[2*p+:2] != ROLE_MASTER;
-      for (int i = sync_mark[p]; i < stress_syncs[p].size(); i++) begin
-        stress_sync_t s;
+      for (int i = sync_mark[p]; i < os_stress_syncs[p].size(); i++) begin
+        os_stress_sync_t s;
         int count;
         logic [79:0] origin;
         int upstream;
-        s = stress_syncs[p][i];
+        s = os_stress_syncs[p][i];
         count = 0;
         origin = s.origin;
-        for (int f = fup_mark[p]; f < stress_fups[p].size(); f++)
-          if (stress_fups[p][f].seq == s.seq) begin
+        for (int f = fup_mark[p]; f < os_stress_fups[p].size(); f++)
+          if (os_stress_fups[p][f].seq == s.seq) begin
             count++;
-            origin = stress_fups[p][f].origin;
+            origin = os_stress_fups[p][f].origin;
           end
         upstream = -1;
-        for (int u = 0; u < syncs; u++) if (origin == stress_origin(16'(2 * round + u))) upstream = u;
+        for (int u = 0; u < syncs; u++) if (origin == os_stress_origin(16'(2 * round + u))) upstream = u;
         check(upstream >= 0, $sformatf(
               "%s: port %0d Sync %0d (flags %h) names origin %h, which no Sync of this round had",
               tag, p, s.seq, s.flags, origin));
@@ -439,14 +439,14 @@ task automatic test_onestep_roles();
       end
 
       // Every Follow_Up belongs to a Sync of its port that left two-step
-      for (int f = fup_mark[p]; f < stress_fups[p].size(); f++) begin
+      for (int f = fup_mark[p]; f < os_stress_fups[p].size(); f++) begin
         bit found;
         found = 1'b0;
-        for (int i = sync_mark[p]; i < stress_syncs[p].size(); i++)
-          if (stress_syncs[p][i].seq == stress_fups[p][f].seq && stress_syncs[p][i].flags[9])
+        for (int i = sync_mark[p]; i < os_stress_syncs[p].size(); i++)
+          if (os_stress_syncs[p][i].seq == os_stress_fups[p][f].seq && os_stress_syncs[p][i].flags[9])
             found = 1'b1;
         check(found, $sformatf("%s: port %0d sent Follow_Up %0d with no two-step Sync of that sequenceId",
-                               tag, p, stress_fups[p][f].seq));
+                               tag, p, os_stress_fups[p][f].seq));
         follow_ups_seen++;
       end
     end
@@ -518,7 +518,7 @@ task automatic test_onestep_roles();
   end
 
   $display("onestep roles: %0d rounds, %0d role changes, %0d relayed, %0d with the change before the Sync, %0d with the slots of B's port full",
-           STRESS_ROUNDS, role_changes, rounds_relayed, rounds_early, full_rounds);
+           OS_STRESS_ROUNDS, role_changes, rounds_relayed, rounds_early, full_rounds);
   $display("onestep roles: Syncs seen %0d one-step, %0d two-step (%0d fallbacks), %0d Follow_Ups, %0d withdrawn from the old master port, %0d of them with LAST_DISCARD read",
            one_step_seen, two_step_seen, fallback_seen, follow_ups_seen, withdrawn_seen,
            reasons_read);

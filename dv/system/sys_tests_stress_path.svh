@@ -1,68 +1,68 @@
 // Announce path trace under random slave-port changes, included inside tb_system
 
-localparam int STRESS_ROUNDS = 48;
-localparam int STRESS_GMS = STRESS_ROUNDS + 1;
-localparam logic [63:0] STRESS_GM = 64'h0000_0F0F_0F0F_0000;
-localparam real STRESS_OFFSET_SPAN = 300.0;
-localparam real STRESS_NEVER = 1.0e18;
+localparam int PATH_STRESS_ROUNDS = 48;
+localparam int PATH_STRESS_GMS = PATH_STRESS_ROUNDS + 1;
+localparam logic [63:0] PATH_STRESS_GM = 64'h0000_0F0F_0F0F_0000;
+localparam real PATH_STRESS_OFFSET_SPAN = 300.0;
+localparam real PATH_STRESS_NEVER = 1.0e18;
 
 // The specification gives no time from a slave change to the wire, because a frame picked
 // before it waits behind whatever its MAC holds. We bound the stream side instead: receive
 // crossing and parse (0.07 us), the role change within 200 cycles, the build within 64 cycles
 // of the offer, then up to 300 ns of streaming behind the other slot and the shared path reads.
-localparam real STRESS_OLD_STREAM_NS = 70.0 + 200.0 * CLK_PERIOD + 64.0 * CLK_PERIOD + 300.0;
+localparam real PATH_STRESS_OLD_STREAM_NS = 70.0 + 200.0 * CLK_PERIOD + 64.0 * CLK_PERIOD + 300.0;
 
 // After the refresh the next deadline comes within one interval. Its event comes at most one
 // tick plus one timer pass (1.6 us) later, and each of the ten requests is built within 64
 // cycles. The receive and the decision of the refreshing Announce take 0.6 us at most.
-localparam real STRESS_RESUME_FIXED_NS = 1600.0 + 10.0 * 64.0 * CLK_PERIOD + 600.0;
+localparam real PATH_STRESS_RESUME_FIXED_NS = 1600.0 + 10.0 * 64.0 * CLK_PERIOD + 600.0;
 
 // Upstream Announce of each grandmaster
-int stress_entries[STRESS_GMS];
-logic [15:0] stress_steps[STRESS_GMS];
-logic [7:0] stress_class[STRESS_GMS];
-logic [7:0] stress_priority2[STRESS_GMS];
-logic [7:0] stress_time_source[STRESS_GMS];
-logic [5:0] stress_flags[STRESS_GMS];
-logic [15:0] stress_utc[STRESS_GMS];
+int path_stress_entries[PATH_STRESS_GMS];
+logic [15:0] path_stress_steps[PATH_STRESS_GMS];
+logic [7:0] path_stress_class[PATH_STRESS_GMS];
+logic [7:0] path_stress_priority2[PATH_STRESS_GMS];
+logic [7:0] path_stress_time_source[PATH_STRESS_GMS];
+logic [5:0] path_stress_flags[PATH_STRESS_GMS];
+logic [15:0] path_stress_utc[PATH_STRESS_GMS];
 
 // Grandmaster g takes over from g - 1 with its first Announce, and its second refreshes the path
-realtime stress_first_end[STRESS_GMS];
-realtime stress_refresh_end[STRESS_GMS];
-int stress_port[STRESS_GMS];
-real stress_offset[STRESS_GMS];
-int stress_current = -1;
-bit stress_on = 1'b0;
+realtime path_stress_first_end[PATH_STRESS_GMS];
+realtime path_stress_refresh_end[PATH_STRESS_GMS];
+int path_stress_port[PATH_STRESS_GMS];
+real path_stress_offset[PATH_STRESS_GMS];
+int path_stress_current = -1;
+bit path_stress_on = 1'b0;
 
 // Results
-realtime stress_resume[NP][STRESS_GMS];
-realtime stress_tick_seen[NP];
-realtime stress_stream_time[NP][int];
-real stress_old_late[$];
-real stress_old_late_max = -1.0;
-string stress_old_late_case = "none";
-real stress_stream_late_max = 0.0;
-int stress_stream_late_count = 0;
-real stress_resume_max = 0.0;
-int stress_wire_checked = 0;
+realtime path_stress_resume[NP][PATH_STRESS_GMS];
+realtime path_stress_tick_seen[NP];
+realtime path_stress_stream_time[NP][int];
+real path_stress_old_late[$];
+real path_stress_old_late_max = -1.0;
+string path_stress_old_late_case = "none";
+real path_stress_stream_late_max = 0.0;
+int path_stress_stream_late_count = 0;
+real path_stress_resume_max = 0.0;
+int path_stress_wire_checked = 0;
 
-function automatic logic [7:0] stress_priority1(input int g);
+function automatic logic [7:0] path_stress_priority1(input int g);
   return 8'(200 - g);
 endfunction
 
-function automatic logic [63:0] stress_entry(input int g, input int e);
+function automatic logic [63:0] path_stress_entry(input int g, input int e);
   return 64'h7700_0000_0000_0000 | (64'(g) << 16) | 64'(e);
 endfunction
 
 // Grandmaster index, -1 for this system and -2 for an unknown one
-function automatic int stress_gm_of(input logic [63:0] gm);
-  if (gm >= STRESS_GM && gm < STRESS_GM + 64'(STRESS_GMS)) return int'(gm - STRESS_GM);
+function automatic int path_stress_gm_of(input logic [63:0] gm);
+  if (gm >= PATH_STRESS_GM && gm < PATH_STRESS_GM + 64'(PATH_STRESS_GMS)) return int'(gm - PATH_STRESS_GM);
   if (gm == OWN_CLOCK_ID) return -1;
   return -2;
 endfunction
 
 // Announce on the wire: one upstream vector, its path and our clockIdentity
-task automatic stress_wire_announce(input int p, inout int last_seq);
+task automatic path_stress_wire_announce(input int p, inout int last_seq);
   logic [63:0] gm;
   logic [15:0] seq;
   logic [15:0] message_length;
@@ -92,31 +92,31 @@ task automatic stress_wire_announce(input int p, inout int last_seq);
           "port %0d: Announce sequenceId %0d after %0d", p, seq, last_seq));
   last_seq = seq;
 
-  g = stress_gm_of(gm);
-  if (g < -1 || g > stress_current) begin
+  g = path_stress_gm_of(gm);
+  if (g < -1 || g > path_stress_current) begin
     check(1'b0, $sformatf("port %0d: Announce of grandmaster %h at %.0f ns, newest is %0d", p,
-                          gm, sfd, stress_current));
+                          gm, sfd, path_stress_current));
     return;
   end
-  stress_wire_checked++;
+  path_stress_wire_checked++;
 
   // Vector and body of grandmaster g, or our own path alone
-  entries = (g < 0) ? 1 : stress_entries[g] + 1;
+  entries = (g < 0) ? 1 : path_stress_entries[g] + 1;
   if (g < 0)
     check(steps == 16'd0 && flags == 16'h0008 && utc == 16'd0, $sformatf(
           "port %0d: Announce %0d as grandmaster with stepsRemoved %0d flags %h utc %0d", p, seq,
           steps, flags, utc));
   else begin
-    ok = mon_frame[p][61] == stress_priority1(g) && mon_frame[p][62] == stress_class[g] &&
+    ok = mon_frame[p][61] == path_stress_priority1(g) && mon_frame[p][62] == path_stress_class[g] &&
          mon_frame[p][63] == 8'hFE && {mon_frame[p][64], mon_frame[p][65]} == 16'h4000 &&
-         mon_frame[p][66] == stress_priority2[g] && steps == stress_steps[g] + 16'd1 &&
-         mon_frame[p][77] == stress_time_source[g] && flags == 16'(stress_flags[g]) &&
-         utc == stress_utc[g];
+         mon_frame[p][66] == path_stress_priority2[g] && steps == path_stress_steps[g] + 16'd1 &&
+         mon_frame[p][77] == path_stress_time_source[g] && flags == 16'(path_stress_flags[g]) &&
+         utc == path_stress_utc[g];
     check(ok, $sformatf(
           "port %0d: Announce %0d of grandmaster %0d: priority1 %0d class %0d priority2 %0d stepsRemoved %0d timeSource %h flags %h utc %0d, expected %0d %0d %0d %0d %h %h %0d",
           p, seq, g, mon_frame[p][61], mon_frame[p][62], mon_frame[p][66], steps, mon_frame[p][77],
-          flags, utc, stress_priority1(g), stress_class[g], stress_priority2[g], stress_steps[g] + 1,
-          stress_time_source[g], stress_flags[g], stress_utc[g]));
+          flags, utc, path_stress_priority1(g), path_stress_class[g], path_stress_priority2[g], path_stress_steps[g] + 1,
+          path_stress_time_source[g], path_stress_flags[g], path_stress_utc[g]));
   end
 
   // Path of grandmaster g, then our clockIdentity
@@ -125,35 +125,35 @@ task automatic stress_wire_announce(input int p, inout int last_seq);
   for (int e = 0; ok && e < entries; e++) begin
     logic [63:0] entry;
     for (int b = 0; b < 8; b++) entry[63-8*b-:8] = mon_frame[p][82+8*e+b];
-    ok = entry == ((e == entries - 1) ? OWN_CLOCK_ID : stress_entry(g, e));
+    ok = entry == ((e == entries - 1) ? OWN_CLOCK_ID : path_stress_entry(g, e));
   end
   check(ok, $sformatf(
         "port %0d: Announce %0d of grandmaster %0d with messageLength %0d and path lengthField %0d, expected %0d and %0d with its %0d entries and our clockIdentity",
         p, seq, g, message_length, tlv_length, 68 + 8 * entries, 8 * entries, entries - 1));
 
   // Start of an old vector after the change
-  if (g < stress_current && sfd > stress_first_end[g+1]) begin
+  if (g < path_stress_current && sfd > path_stress_first_end[g+1]) begin
     real late;
-    late = sfd - stress_first_end[g+1];
-    stress_old_late.push_back(late);
-    if (late > stress_old_late_max) begin
-      stress_old_late_max = late;
-      stress_old_late_case = $sformatf(
+    late = sfd - path_stress_first_end[g+1];
+    path_stress_old_late.push_back(late);
+    if (late > path_stress_old_late_max) begin
+      path_stress_old_late_max = late;
+      path_stress_old_late_case = $sformatf(
           "port %0d, Announce %0d of grandmaster %0d, %0d entries, change %0d on port %0d with offset %.0f ns, taken from the stream %.0f ns after the change",
-          p, seq, g, entries - 1, g + 1, stress_port[g+1], stress_offset[g+1],
-          stress_stream_time[p].exists(int'(seq)) ?
-          stress_stream_time[p][int'(seq)] - stress_first_end[g+1] : -1.0e9);
+          p, seq, g, entries - 1, g + 1, path_stress_port[g+1], path_stress_offset[g+1],
+          path_stress_stream_time[p].exists(int'(seq)) ?
+          path_stress_stream_time[p][int'(seq)] - path_stress_first_end[g+1] : -1.0e9);
     end
   end
 
   // A new vector only after its refresh
-  if (g == stress_current && g >= 0)
-    check(sfd > stress_refresh_end[g], $sformatf(
+  if (g == path_stress_current && g >= 0)
+    check(sfd > path_stress_refresh_end[g], $sformatf(
           "port %0d: Announce %0d of grandmaster %0d started at %.0f ns, %.0f ns after its first Announce ended and before the refreshing one ended",
-          p, seq, g, sfd, sfd - stress_first_end[g]));
+          p, seq, g, sfd, sfd - path_stress_first_end[g]));
 endtask
 
-for (genvar p = 0; p < NP; p++) begin : g_stress_wire
+for (genvar p = 0; p < NP; p++) begin : g_path_stress_wire
   initial begin
     int last_seq;
     last_seq = -1;
@@ -162,14 +162,14 @@ for (genvar p = 0; p < NP; p++) begin : g_stress_wire
       if ({mon_frame[p][12], mon_frame[p][13]} != GPTP_ETHERTYPE ||
           mon_frame[p][14][3:0] != MSG_ANNOUNCE)
         continue;
-      if (stress_on) stress_wire_announce(p, last_seq);
+      if (path_stress_on) path_stress_wire_announce(p, last_seq);
       else last_seq = {mon_frame[p][44], mon_frame[p][45]};
     end
   end
 end
 
 // Announce on the stream: when it was taken
-for (genvar p = 0; p < NP; p++) begin : g_stress_stream
+for (genvar p = 0; p < NP; p++) begin : g_path_stress_stream
   initial begin
     int seen;
     seen = 0;
@@ -180,62 +180,62 @@ for (genvar p = 0; p < NP; p++) begin : g_stress_stream
       if (sink_frames[p] == seen) continue;
       seen = sink_frames[p];
       if (sink_frame[p][14][3:0] != MSG_ANNOUNCE) continue;
-      stress_tick_seen[p] = $realtime;
-      stress_stream_time[p][{sink_frame[p][44], sink_frame[p][45]}] = $realtime;
-      if (!stress_on) continue;
+      path_stress_tick_seen[p] = $realtime;
+      path_stress_stream_time[p][{sink_frame[p][44], sink_frame[p][45]}] = $realtime;
+      if (!path_stress_on) continue;
       for (int b = 0; b < 8; b++) gm[63-8*b-:8] = sink_frame[p][67+b];
-      g = stress_gm_of(gm);
-      if (g < -1 || g > stress_current) continue;
-      if (g < stress_current && $realtime > stress_first_end[g+1]) begin
-        stress_stream_late_count++;
-        if ($realtime - stress_first_end[g+1] > stress_stream_late_max)
-          stress_stream_late_max = $realtime - stress_first_end[g+1];
+      g = path_stress_gm_of(gm);
+      if (g < -1 || g > path_stress_current) continue;
+      if (g < path_stress_current && $realtime > path_stress_first_end[g+1]) begin
+        path_stress_stream_late_count++;
+        if ($realtime - path_stress_first_end[g+1] > path_stress_stream_late_max)
+          path_stress_stream_late_max = $realtime - path_stress_first_end[g+1];
       end
-      if (g < stress_current)
-        check($realtime <= stress_first_end[g+1] + STRESS_OLD_STREAM_NS, $sformatf(
+      if (g < path_stress_current)
+        check($realtime <= path_stress_first_end[g+1] + PATH_STRESS_OLD_STREAM_NS, $sformatf(
               "port %0d: Announce of grandmaster %0d taken from the stream %.0f ns after the first Announce of %0d ended, allowed %.0f",
-              p, g, $realtime - stress_first_end[g+1], g + 1, STRESS_OLD_STREAM_NS));
-      if (g == stress_current && stress_resume[p][g] == STRESS_NEVER) stress_resume[p][g] = $realtime;
+              p, g, $realtime - path_stress_first_end[g+1], g + 1, PATH_STRESS_OLD_STREAM_NS));
+      if (g == path_stress_current && path_stress_resume[p][g] == PATH_STRESS_NEVER) path_stress_resume[p][g] = $realtime;
     end
   end
 end
 
 // Announce of grandmaster g on port p, sent so that its last byte ends at the given time
-task automatic stress_announce(input int g, input int p, input realtime end_time);
+task automatic path_stress_announce(input int g, input int p, input realtime end_time);
   int length;
-  length = 64 + ((stress_entries[g] > 0) ? 4 + 8 * stress_entries[g] : 0);
+  length = 64 + ((path_stress_entries[g] > 0) ? 4 + 8 * path_stress_entries[g] : 0);
   if (end_time - line_time(p, 14 + length + 4) > $realtime)
     #(end_time - line_time(p, 14 + length + 4) - $realtime);
-  build_announce(p, 8'd0, stress_priority1(g), stress_steps[g], STRESS_GM + 64'(g),
-                 stress_entries[g], stress_entry(g, stress_entries[g] - 1));
-  for (int e = 0; e < stress_entries[g]; e++) put64(82 + 8 * e, stress_entry(g, e));
-  stage[62] = stress_class[g];
-  stage[66] = stress_priority2[g];
-  stage[77] = stress_time_source[g];
+  build_announce(p, 8'd0, path_stress_priority1(g), path_stress_steps[g], PATH_STRESS_GM + 64'(g),
+                 path_stress_entries[g], path_stress_entry(g, path_stress_entries[g] - 1));
+  for (int e = 0; e < path_stress_entries[g]; e++) put64(82 + 8 * e, path_stress_entry(g, e));
+  stage[62] = path_stress_class[g];
+  stage[66] = path_stress_priority2[g];
+  stage[77] = path_stress_time_source[g];
   stage[20] = 8'h00;
-  stage[21] = {2'b00, stress_flags[g]};
-  put16(58, stress_utc[g]);
+  stage[21] = {2'b00, path_stress_flags[g]};
+  put16(58, path_stress_utc[g]);
   rx_send(p, 1'b0, -1, 1'b1);
 endtask
 
 // Every port but the slave resumes with the new vector after the refresh
-task automatic stress_wait_resume(input int g, input int slave, input real interval);
+task automatic path_stress_wait_resume(input int g, input int slave, input real interval);
   realtime limit;
   bit done;
-  limit = stress_refresh_end[g] + interval + interval + STRESS_RESUME_FIXED_NS;
+  limit = path_stress_refresh_end[g] + interval + interval + PATH_STRESS_RESUME_FIXED_NS;
   do begin
     wait_cycles(50);
     done = 1'b1;
-    for (int p = 0; p < NP; p++) if (p != slave && stress_resume[p][g] == STRESS_NEVER) done = 1'b0;
+    for (int p = 0; p < NP; p++) if (p != slave && path_stress_resume[p][g] == PATH_STRESS_NEVER) done = 1'b0;
   end while (!done && $realtime < limit + 2.0 * interval);
   for (int p = 0; p < NP; p++) begin
     if (p == slave) continue;
-    check(stress_resume[p][g] <= limit, $sformatf(
+    check(path_stress_resume[p][g] <= limit, $sformatf(
           "port %0d: first Announce of grandmaster %0d %.0f ns after the refresh ended, allowed %.0f",
-          p, g, stress_resume[p][g] - stress_refresh_end[g], limit - stress_refresh_end[g]));
-    if (stress_resume[p][g] != STRESS_NEVER &&
-        stress_resume[p][g] - stress_refresh_end[g] > stress_resume_max)
-      stress_resume_max = stress_resume[p][g] - stress_refresh_end[g];
+          p, g, path_stress_resume[p][g] - path_stress_refresh_end[g], limit - path_stress_refresh_end[g]));
+    if (path_stress_resume[p][g] != PATH_STRESS_NEVER &&
+        path_stress_resume[p][g] - path_stress_refresh_end[g] > path_stress_resume_max)
+      path_stress_resume_max = path_stress_resume[p][g] - path_stress_refresh_end[g];
   end
 endtask
 
@@ -257,31 +257,31 @@ task automatic test_path_stress();
   interval = 1.0e9 * (2.0 ** -12) / peer_scale;
 
   // Grandmasters, each better than the one before
-  for (int g = 0; g < STRESS_GMS; g++) begin
-    stress_entries[g] = $urandom_range(8, 0);
-    stress_steps[g] = 16'($urandom_range(20, 0));
-    stress_class[g] = 8'($urandom_range(254, 6));
-    stress_priority2[g] = 8'($urandom);
-    stress_time_source[g] = 8'($urandom);
-    stress_flags[g] = 6'($urandom);
-    stress_utc[g] = 16'($urandom);
-    stress_first_end[g] = STRESS_NEVER;
-    stress_refresh_end[g] = STRESS_NEVER;
-    for (int p = 0; p < NP; p++) stress_resume[p][g] = STRESS_NEVER;
+  for (int g = 0; g < PATH_STRESS_GMS; g++) begin
+    path_stress_entries[g] = $urandom_range(8, 0);
+    path_stress_steps[g] = 16'($urandom_range(20, 0));
+    path_stress_class[g] = 8'($urandom_range(254, 6));
+    path_stress_priority2[g] = 8'($urandom);
+    path_stress_time_source[g] = 8'($urandom);
+    path_stress_flags[g] = 6'($urandom);
+    path_stress_utc[g] = 16'($urandom);
+    path_stress_first_end[g] = PATH_STRESS_NEVER;
+    path_stress_refresh_end[g] = PATH_STRESS_NEVER;
+    for (int p = 0; p < NP; p++) path_stress_resume[p][g] = PATH_STRESS_NEVER;
   end
 
   // Grandmaster 0 behind a random port, its second Announce gives the path
   slave = $urandom_range(NP - 1, 0);
-  stress_port[0] = slave;
-  stress_current = 0;
-  stress_on = 1'b1;
-  stress_announce(0, slave, 0);
-  stress_first_end[0] = rx_end[slave];
-  stress_announce(0, slave, $realtime + 2000.0);
-  stress_refresh_end[0] = rx_end[slave];
-  stress_wait_resume(0, slave, interval);
+  path_stress_port[0] = slave;
+  path_stress_current = 0;
+  path_stress_on = 1'b1;
+  path_stress_announce(0, slave, 0);
+  path_stress_first_end[0] = rx_end[slave];
+  path_stress_announce(0, slave, $realtime + 2000.0);
+  path_stress_refresh_end[0] = rx_end[slave];
+  path_stress_wait_resume(0, slave, interval);
 
-  for (int g = 1; g < STRESS_GMS; g++) begin
+  for (int g = 1; g < PATH_STRESS_GMS; g++) begin
     int next;
     int reference;
     int sync_port;
@@ -293,16 +293,16 @@ task automatic test_path_stress();
     while (reference == slave || reference == next) reference++;
 
     // The old grandmaster stays fresh up to the change
-    stress_announce(g - 1, slave, 0);
+    path_stress_announce(g - 1, slave, 0);
 
     // Our next Announce tick at least 4 us ahead
-    tick = stress_tick_seen[reference];
+    tick = path_stress_tick_seen[reference];
     while (tick < $realtime + 4000.0) tick += interval;
-    stress_offset[g] = real'($urandom_range(2 * int'(STRESS_OFFSET_SPAN), 0)) - STRESS_OFFSET_SPAN;
-    stress_port[g] = next;
+    path_stress_offset[g] = real'($urandom_range(2 * int'(PATH_STRESS_OFFSET_SPAN), 0)) - PATH_STRESS_OFFSET_SPAN;
+    path_stress_port[g] = next;
     sync_port = slave;
     sync_lead = real'($urandom_range(400, 30));
-    offsets = {offsets, $sformatf(" %.0f", stress_offset[g])};
+    offsets = {offsets, $sformatf(" %.0f", path_stress_offset[g])};
 
     fork
       // Two-step Sync relay to every master port just before the tick
@@ -333,43 +333,43 @@ task automatic test_path_stress();
 
       // The better grandmaster's first Announce, ending at the drawn offset
       begin
-        stress_current = g;
-        stress_announce(g, next, tick + stress_offset[g]);
-        stress_first_end[g] = rx_end[next];
+        path_stress_current = g;
+        path_stress_announce(g, next, tick + path_stress_offset[g]);
+        path_stress_first_end[g] = rx_end[next];
       end
     join
     changes++;
 
     // The refreshing Announce
     gap = real'($urandom_range(4000, 1500));
-    stress_announce(g, next, stress_first_end[g] + gap);
-    stress_refresh_end[g] = rx_end[next];
+    path_stress_announce(g, next, path_stress_first_end[g] + gap);
+    path_stress_refresh_end[g] = rx_end[next];
     slave = next;
     $display("path stress change %0d: port %0d, %0d entries, offset %.0f ns, ended %.0f ns from the tick, refresh %.0f ns later",
-             g, next, stress_entries[g], stress_offset[g], stress_first_end[g] - tick, gap);
-    stress_wait_resume(g, slave, interval);
+             g, next, path_stress_entries[g], path_stress_offset[g], path_stress_first_end[g] - tick, gap);
+    path_stress_wait_resume(g, slave, interval);
     expect_role_of(slave, ROLE_SLAVE, $sformatf("behind grandmaster %0d", g));
   end
   wait_cycles(2000);
-  stress_on = 1'b0;
+  path_stress_on = 1'b0;
 
   // Report
   begin
     int spread_counts[5];
     string spread;
     foreach (spread_counts[i]) spread_counts[i] = 0;
-    foreach (stress_old_late[i]) spread_counts[(stress_old_late[i] >= 2000.0) ? 4 : int'(stress_old_late[i]) / 500]++;
+    foreach (path_stress_old_late[i]) spread_counts[(path_stress_old_late[i] >= 2000.0) ? 4 : int'(path_stress_old_late[i]) / 500]++;
     spread = $sformatf("%0d below 0.5 us, %0d to 1 us, %0d to 1.5 us, %0d to 2 us, %0d above",
                        spread_counts[0], spread_counts[1], spread_counts[2], spread_counts[3], spread_counts[4]);
     $display("path stress: %0d rounds, %0d changes, %0d Announces checked on the wire",
-             STRESS_ROUNDS, changes, stress_wire_checked);
+             PATH_STRESS_ROUNDS, changes, path_stress_wire_checked);
     $display("path stress: offsets drawn%s ns", offsets);
     $display("path stress: %0d old-vector Announces started after a change (%s), latest %.0f ns: %s",
-             stress_old_late.size(), spread, stress_old_late_max, stress_old_late_case);
+             path_stress_old_late.size(), spread, path_stress_old_late_max, path_stress_old_late_case);
     $display("path stress: %0d old-vector Announces taken from the stream after a change, latest %.0f ns",
-             stress_stream_late_count, stress_stream_late_max);
-    $display("path stress: latest resume %.0f ns after a refresh", stress_resume_max);
+             path_stress_stream_late_count, path_stress_stream_late_max);
+    $display("path stress: latest resume %.0f ns after a refresh", path_stress_resume_max);
   end
-  check(stress_wire_checked > 0, "no Announce left a master port");
+  check(path_stress_wire_checked > 0, "no Announce left a master port");
   foreach (peer_on[p]) peer_on[p] = 1'b0;
 endtask

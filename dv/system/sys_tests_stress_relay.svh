@@ -1,13 +1,13 @@
 // Random relay stress of tb_system: close Syncs, late Follow_Ups and stalled MACs, included inside the module
 
-localparam int STRESS_ROUNDS = 80;
-localparam int STRESS_SYNCS_MAX = 4;
-localparam int STRESS_SYNC_BYTES = 64;
+localparam int RELAY_STRESS_ROUNDS = 80;
+localparam int RELAY_STRESS_SYNCS_MAX = 4;
+localparam int RELAY_STRESS_SYNC_BYTES = 64;
 
 // A report of a relayed Sync reaches the relay well within this time of the frame's SFD when no MAC
 // stalls, so a Sync that left earlier than this before the Sync after the next ended must get its
 // Follow_Up
-localparam real STRESS_REPORT_NS = 1000.0;
+localparam real RELAY_STRESS_REPORT_NS = 1000.0;
 
 // Wire log of the gPTP frames of the current round
 typedef struct {
@@ -22,13 +22,13 @@ typedef struct {
   logic [15:0] tlv_length;
   logic [47:0] tlv_org;
   realtime     sfd;
-} stress_frame_t;
+} relay_stress_frame_t;
 
-stress_frame_t stress_wire[NP][$];
+relay_stress_frame_t relay_stress_wire[NP][$];
 
-for (genvar p = 0; p < NP; p++) begin : g_stress_log
+for (genvar p = 0; p < NP; p++) begin : g_relay_stress_log
   initial begin
-    stress_frame_t frame;
+    relay_stress_frame_t frame;
     forever begin
       @(mon_frames[p]);
       if ({mon_frame[p][12], mon_frame[p][13]} != GPTP_ETHERTYPE) continue;
@@ -43,38 +43,38 @@ for (genvar p = 0; p < NP; p++) begin : g_stress_log
       frame.tlv_length = {mon_frame[p][60], mon_frame[p][61]};
       for (int b = 0; b < 6; b++) frame.tlv_org[47-8*b-:8] = mon_frame[p][62+b];
       frame.sfd = mon_sfd[p];
-      stress_wire[p].push_back(frame);
+      relay_stress_wire[p].push_back(frame);
     end
   end
 end
 
 // Upstream Syncs of the round by index: SFD and end on the slave line, and whether the Follow_Up
 // came before the next Sync
-realtime stress_sfd[STRESS_SYNCS_MAX];
-realtime stress_end[STRESS_SYNCS_MAX];
-bit stress_paired[STRESS_SYNCS_MAX];
+realtime relay_stress_sfd[RELAY_STRESS_SYNCS_MAX];
+realtime relay_stress_end[RELAY_STRESS_SYNCS_MAX];
+bit relay_stress_paired[RELAY_STRESS_SYNCS_MAX];
 
 // Tallies over the run
-int stress_syncs_sent;
-int stress_fups_sent;
-int stress_unpaired;
-int stress_wire_syncs;
-int stress_wire_fups;
-int stress_replaced;
-int stress_strict;
-int stress_excused_unpaired;
-int stress_excused_late;
-int stress_stall_rounds;
-int stress_background;
-int stress_lossy_rounds;
-int stress_cut;
-real stress_gap_min;
-real stress_gap_max;
-real stress_fup_max;
-int stress_fup_after_next;
+int relay_stress_syncs_sent;
+int relay_stress_fups_sent;
+int relay_stress_unpaired;
+int relay_stress_wire_syncs;
+int relay_stress_wire_fups;
+int relay_stress_replaced;
+int relay_stress_strict;
+int relay_stress_excused_unpaired;
+int relay_stress_excused_late;
+int relay_stress_stall_rounds;
+int relay_stress_background;
+int relay_stress_lossy_rounds;
+int relay_stress_cut;
+real relay_stress_gap_min;
+real relay_stress_gap_max;
+real relay_stress_fup_max;
+int relay_stress_fup_after_next;
 
 // Background frame of maximum size and a tready stall on master port m
-task automatic stress_load(input int m, input int start_ns, input int hold_ns, input bit background);
+task automatic relay_stress_load(input int m, input int start_ns, input int hold_ns, input bit background);
   #(start_ns * 1ns);
   if (background) begin
     // An IPv4 first byte, so the Pdelay peer never takes the frame for a Pdelay_Req
@@ -89,7 +89,7 @@ task automatic stress_load(input int m, input int start_ns, input int hold_ns, i
   end
 endtask
 
-task automatic stress_counters(input int slave, input logic [NP-1:0] masters,
+task automatic relay_stress_counters(input int slave, input logic [NP-1:0] masters,
                                output int sync_discards[NP], output int fup_discards[NP],
                                output int sync_received, output int fup_received);
   logic [31:0] data;
@@ -107,7 +107,7 @@ task automatic stress_counters(input int slave, input logic [NP-1:0] masters,
 endtask
 
 // Quiet: no stream or line of a master port has frames left, then nothing new for a while
-task automatic stress_settle(input logic [NP-1:0] masters);
+task automatic relay_stress_settle(input logic [NP-1:0] masters);
   int total;
   int last_total;
   last_total = -1;
@@ -118,7 +118,7 @@ task automatic stress_settle(input logic [NP-1:0] masters);
       if (masters[m] && (sink_hold[m] || mac_out[m] != mac_in[m] || tx_served[m] != tx_request[m]))
         busy = 1'b1;
     total = 0;
-    for (int m = 0; m < NP; m++) total += stress_wire[m].size();
+    for (int m = 0; m < NP; m++) total += relay_stress_wire[m].size();
     if (!busy && total == last_total) break;
     last_total = total;
     #4000;
@@ -127,7 +127,7 @@ endtask
 
 // Checks of one master port after a round whose upstream Syncs have indices 0 to count-1 and
 // sequenceIds base to base+count-1
-task automatic stress_check_port(input int m, input int round, input int count, input int taken,
+task automatic relay_stress_check_port(input int m, input int round, input int count, input int taken,
                                  input logic [15:0] base, input bit stalled, input bit lossy,
                                  input int discards);
   int sync_index[$];
@@ -138,10 +138,10 @@ task automatic stress_check_port(input int m, input int round, input int count, 
   where = $sformatf("round %0d port %0d", round, m);
 
   // Follow_Ups against the Syncs that left before them
-  for (int i = 0; i < stress_wire[m].size(); i++) begin
-    stress_frame_t frame;
+  for (int i = 0; i < relay_stress_wire[m].size(); i++) begin
+    relay_stress_frame_t frame;
     int owner;
-    frame = stress_wire[m][i];
+    frame = relay_stress_wire[m][i];
     if (frame.msg_type == MSG_SYNC) begin
       check(frame.flags[9] && frame.domain == 8'd0, $sformatf(
             "%s: Sync %0d left with flags %h in domain %0d", where, frame.seq, frame.flags,
@@ -154,7 +154,7 @@ task automatic stress_check_port(input int m, input int round, input int count, 
     if (frame.msg_type != MSG_FOLLOW_UP) continue;
     owner = -1;
     foreach (sync_index[s])
-      if (stress_wire[m][sync_index[s]].seq == frame.seq) owner = s;
+      if (relay_stress_wire[m][sync_index[s]].seq == frame.seq) owner = s;
     check(owner >= 0, $sformatf("%s: Follow_Up %0d left without its Sync", where, frame.seq));
     if (owner < 0) continue;
     fup_count[owner]++;
@@ -171,14 +171,14 @@ task automatic stress_check_port(input int m, input int round, input int count, 
                       where, frame.seq, frame.origin));
       if (upstream < 0 || upstream >= count) continue;
       mapped[owner] = upstream;
-      check(lossy || stress_paired[upstream], $sformatf(
+      check(lossy || relay_stress_paired[upstream], $sformatf(
             "%s: Follow_Up %0d relays upstream Sync %0d, whose Follow_Up came after the next Sync",
             where, frame.seq, int'(base) + upstream));
-      check(stress_end[upstream] < stress_wire[m][sync_index[owner]].sfd, $sformatf(
+      check(relay_stress_end[upstream] < relay_stress_wire[m][sync_index[owner]].sfd, $sformatf(
             "%s: Sync %0d left at %.0f ns, before its upstream Sync %0d ended at %.0f ns", where,
-            frame.seq, stress_wire[m][sync_index[owner]].sfd, int'(base) + upstream,
-            stress_end[upstream]));
-      check_correction(frame.correction, stress_sfd[upstream], stress_wire[m][sync_index[owner]].sfd,
+            frame.seq, relay_stress_wire[m][sync_index[owner]].sfd, int'(base) + upstream,
+            relay_stress_end[upstream]));
+      check_correction(frame.correction, relay_stress_sfd[upstream], relay_stress_wire[m][sync_index[owner]].sfd,
                        $sformatf("%s: Follow_Up %0d of upstream Sync %0d", where, frame.seq,
                                  int'(base) + upstream));
     end
@@ -200,13 +200,13 @@ task automatic stress_check_port(input int m, input int round, input int count, 
     bit must_last;
     int first;
     realtime sfd;
-    sfd = stress_wire[m][sync_index[s]].sfd;
+    sfd = relay_stress_wire[m][sync_index[s]].sfd;
     if (mapped[s] >= 0) begin
       check(mapped[s] > previous, $sformatf("%s: Sync %0d relays upstream Sync %0d after %0d",
-                                            where, stress_wire[m][sync_index[s]].seq,
+                                            where, relay_stress_wire[m][sync_index[s]].seq,
                                             int'(base) + mapped[s], int'(base) + previous));
       previous = mapped[s];
-      stress_wire_fups++;
+      relay_stress_wire_fups++;
       continue;
     end
     next = count;
@@ -226,33 +226,33 @@ task automatic stress_check_port(input int m, input int round, input int count, 
     must_last = 1'b0;
     first = -1;
     for (int u = previous + 1; u < next; u++) begin
-      if (stress_end[u] >= sfd) continue;
+      if (relay_stress_end[u] >= sfd) continue;
       if (first < 0) first = u;
       candidates++;
-      if (lossy || !stress_paired[u]) excused_unpaired = 1'b1;
-      else if (u + 2 < count && (stalled || sfd + STRESS_REPORT_NS >= stress_end[u+2]))
+      if (lossy || !relay_stress_paired[u]) excused_unpaired = 1'b1;
+      else if (u + 2 < count && (stalled || sfd + RELAY_STRESS_REPORT_NS >= relay_stress_end[u+2]))
         excused_late = 1'b1;
       else if (u + 2 >= count) must_last = 1'b1;
     end
     check(candidates > 0, $sformatf(
           "%s: Sync %0d at %.0f ns relays no upstream Sync between %0d and %0d", where,
-          stress_wire[m][sync_index[s]].seq, sfd, int'(base) + previous, int'(base) + next));
+          relay_stress_wire[m][sync_index[s]].seq, sfd, int'(base) + previous, int'(base) + next));
     check(excused_unpaired || excused_late, $sformatf(
           "%s: Sync %0d at %.0f ns left two-step with no Follow_Up, upstream Sync %0d to %0d%s",
-          where, stress_wire[m][sync_index[s]].seq, sfd, int'(base) + previous + 1,
+          where, relay_stress_wire[m][sync_index[s]].seq, sfd, int'(base) + previous + 1,
           int'(base) + next - 1, must_last ? ", no Sync after the next" : ""));
-    if (excused_unpaired) stress_excused_unpaired++;
-    else if (excused_late) stress_excused_late++;
+    if (excused_unpaired) relay_stress_excused_unpaired++;
+    else if (excused_late) relay_stress_excused_late++;
     if (first >= 0) previous = first;
   end
 
   // Follow_Ups that were owed without any doubt
   foreach (sync_index[s])
     if (mapped[s] >= 0 && !stalled && !lossy && (mapped[s] + 2 >= count ||
-        stress_wire[m][sync_index[s]].sfd + STRESS_REPORT_NS < stress_end[mapped[s]+2]))
-      stress_strict++;
-  stress_wire_syncs += sync_index.size();
-  stress_replaced += discards;
+        relay_stress_wire[m][sync_index[s]].sfd + RELAY_STRESS_REPORT_NS < relay_stress_end[mapped[s]+2]))
+      relay_stress_strict++;
+  relay_stress_wire_syncs += sync_index.size();
+  relay_stress_replaced += discards;
 endtask
 
 task automatic test_relay_stress();
@@ -281,31 +281,31 @@ task automatic test_relay_stress();
   reg_write(A_IRQ_STATUS, 32'h3FFF);
   #20000;
 
-  stress_syncs_sent = 0;
-  stress_fups_sent = 0;
-  stress_unpaired = 0;
-  stress_wire_syncs = 0;
-  stress_wire_fups = 0;
-  stress_replaced = 0;
-  stress_strict = 0;
-  stress_excused_unpaired = 0;
-  stress_excused_late = 0;
-  stress_stall_rounds = 0;
-  stress_background = 0;
-  stress_lossy_rounds = 0;
-  stress_cut = 0;
-  stress_gap_min = 1.0e9;
-  stress_gap_max = 0.0;
-  stress_fup_max = 0.0;
-  stress_fup_after_next = 0;
+  relay_stress_syncs_sent = 0;
+  relay_stress_fups_sent = 0;
+  relay_stress_unpaired = 0;
+  relay_stress_wire_syncs = 0;
+  relay_stress_wire_fups = 0;
+  relay_stress_replaced = 0;
+  relay_stress_strict = 0;
+  relay_stress_excused_unpaired = 0;
+  relay_stress_excused_late = 0;
+  relay_stress_stall_rounds = 0;
+  relay_stress_background = 0;
+  relay_stress_lossy_rounds = 0;
+  relay_stress_cut = 0;
+  relay_stress_gap_min = 1.0e9;
+  relay_stress_gap_max = 0.0;
+  relay_stress_fup_max = 0.0;
+  relay_stress_fup_after_next = 0;
   gap_class_rounds = '{0, 0, 0};
   seq = 16'd1000;
 
-  for (int round = 0; round < STRESS_ROUNDS; round++) begin
+  for (int round = 0; round < RELAY_STRESS_ROUNDS; round++) begin
     int count;
     int gap_class;
-    int sync_at[STRESS_SYNCS_MAX];
-    int fup_at[STRESS_SYNCS_MAX];
+    int sync_at[RELAY_STRESS_SYNCS_MAX];
+    int fup_at[RELAY_STRESS_SYNCS_MAX];
     int order_kind[$];
     int order_index[$];
     int order_at[$];
@@ -325,7 +325,7 @@ task automatic test_relay_stress();
     logic [31:0] data;
 
     // Draws: Sync spacing class, Follow_Up delays, MAC stalls and background frames
-    count = $urandom_range(STRESS_SYNCS_MAX, 2);
+    count = $urandom_range(RELAY_STRESS_SYNCS_MAX, 2);
     gap_class = $urandom_range(2, 0);
     gap_class_rounds[gap_class]++;
     // A time already past sends the frame right behind the one before it on the line, so a
@@ -364,22 +364,22 @@ task automatic test_relay_stress();
     // Upstream Sync u is paired when its Follow_Up is ahead of Sync u+1 on the line
     unpaired = 0;
     for (int u = 0; u < count; u++) begin
-      stress_paired[u] = 1'b1;
+      relay_stress_paired[u] = 1'b1;
       if (u + 1 < count)
         foreach (order_at[i]) begin
           if (order_kind[i] == 0 && order_index[i] == u + 1) begin
-            stress_paired[u] = 1'b0;
+            relay_stress_paired[u] = 1'b0;
             break;
           end
           if (order_kind[i] == 1 && order_index[i] == u) break;
         end
-      if (!stress_paired[u]) unpaired++;
-      if (u + 1 < count && fup_at[u] > sync_at[u+1]) stress_fup_after_next++;
+      if (!relay_stress_paired[u]) unpaired++;
+      if (u + 1 < count && fup_at[u] > sync_at[u+1]) relay_stress_fup_after_next++;
     end
 
-    stress_counters(slave, masters, before_sync, before_fup, before_rx_sync, before_rx_fup);
+    relay_stress_counters(slave, masters, before_sync, before_fup, before_rx_sync, before_rx_fup);
     reg_write(A_IRQ_STATUS, 32'h3FFF);
-    for (int p = 0; p < NP; p++) stress_wire[p].delete();
+    for (int p = 0; p < NP; p++) relay_stress_wire[p].delete();
 
     errors_before = errors;
     loads = "";
@@ -393,7 +393,7 @@ task automatic test_relay_stress();
       hold_ns = $urandom_range(1, 0) ? $urandom_range(8000, 200) : 0;
       if (!background && hold_ns == 0) continue;
       stalled = 1'b1;
-      if (background) stress_background++;
+      if (background) relay_stress_background++;
       fork
         automatic int port = m;
         automatic int offset = $urandom_range(sync_at[count-1] + 1000, 0);
@@ -402,11 +402,11 @@ task automatic test_relay_stress();
         begin
           loads = {loads, $sformatf(" port %0d at +%0d ns%s hold %0d ns;", port, offset,
                                     frame ? " 1518-byte frame," : "", hold)};
-          stress_load(port, offset, hold, frame);
+          relay_stress_load(port, offset, hold, frame);
         end
       join_none
     end
-    if (stalled) stress_stall_rounds++;
+    if (stalled) relay_stress_stall_rounds++;
 
     // Upstream line
     start = $realtime;
@@ -416,28 +416,28 @@ task automatic test_relay_stress();
       while ($realtime < start + order_at[i] * 1ns) @(posedge clk);
       if (order_kind[i] == 0) begin
         send_sync(slave, seq + 16'(u), 1'b0, 1'b0);
-        stress_syncs_sent++;
+        relay_stress_syncs_sent++;
       end else begin
         send_follow_up(slave, seq + 16'(u), relay_origin(seq + 16'(u)), 1'b0);
-        stress_fups_sent++;
+        relay_stress_fups_sent++;
       end
       if (i > 0 && order_kind[i-1] == 0) begin
-        stress_sfd[order_index[i-1]] = rx_sfd[slave];
-        stress_end[order_index[i-1]] = rx_sfd[slave] + STRESS_SYNC_BYTES * byte_ns;
+        relay_stress_sfd[order_index[i-1]] = rx_sfd[slave];
+        relay_stress_end[order_index[i-1]] = rx_sfd[slave] + RELAY_STRESS_SYNC_BYTES * byte_ns;
       end
     end
     wait (rx_served[slave] == rx_request[slave]);
     for (int u = 1; u < count; u++) begin
       real gap;
-      gap = stress_end[u] - stress_end[u-1];
-      if (gap < stress_gap_min) stress_gap_min = gap;
-      if (gap > stress_gap_max) stress_gap_max = gap;
+      gap = relay_stress_end[u] - relay_stress_end[u-1];
+      if (gap < relay_stress_gap_min) relay_stress_gap_min = gap;
+      if (gap > relay_stress_gap_max) relay_stress_gap_max = gap;
     end
     for (int u = 0; u < count; u++)
-      if (real'(fup_at[u] - sync_at[u]) > stress_fup_max) stress_fup_max = fup_at[u] - sync_at[u];
-    stress_unpaired += unpaired;
+      if (real'(fup_at[u] - sync_at[u]) > relay_stress_fup_max) relay_stress_fup_max = fup_at[u] - sync_at[u];
+    relay_stress_unpaired += unpaired;
     #2000;
-    stress_settle(masters);
+    relay_stress_settle(masters);
 
     // A relay held up by a port whose records wait behind a long frame or a stalled MAC stops
     // taking messages, and the slave port's FIFO then cuts frames. Such a round can lose any
@@ -448,20 +448,20 @@ task automatic test_relay_stress();
     check(!data[IRQ_FUP_REFUSED] && !data[IRQ_NO_RECORD] && !data[IRQ_SYNC_TIMEOUT], $sformatf(
           "round %0d: IRQ_STATUS 0x%04h", round, data));
     if (lossy) begin
-      stress_lossy_rounds++;
+      relay_stress_lossy_rounds++;
       #40000;
     end
 
     // Counters: nothing lost on receive, the replaced Syncs and late Follow_Ups of the slave port,
     // and on the master ports Syncs replaced and no Follow_Up refused
-    stress_counters(slave, masters, sync_discards, fup_discards, sync_received, fup_received);
+    relay_stress_counters(slave, masters, sync_discards, fup_discards, sync_received, fup_received);
     taken = sync_received - before_rx_sync;
     if (lossy) begin
       check(taken <= count && fup_received - before_rx_fup <= count &&
             taken + fup_received - before_rx_fup < 2 * count, $sformatf(
             "round %0d: receive overflow, yet slave port %0d received %0d Syncs and %0d Follow_Ups of %0d",
             round, slave, taken, fup_received - before_rx_fup, count));
-      stress_cut += 2 * count - taken - (fup_received - before_rx_fup);
+      relay_stress_cut += 2 * count - taken - (fup_received - before_rx_fup);
     end else begin
       check(taken == count && fup_received - before_rx_fup == count, $sformatf(
             "round %0d: slave port %0d received %0d Syncs and %0d Follow_Ups of %0d", round, slave,
@@ -479,7 +479,7 @@ task automatic test_relay_stress();
       check(fup_discards[m] == before_fup[m], $sformatf(
             "round %0d: %0d Follow_Ups discarded on port %0d", round, fup_discards[m] - before_fup[m],
             m));
-      stress_check_port(m, round, count, taken, seq, stalled, lossy,
+      relay_stress_check_port(m, round, count, taken, seq, stalled, lossy,
                         sync_discards[m] - before_sync[m]);
     end
     reg_read(A_LAST_DISCARD, data);
@@ -497,15 +497,15 @@ task automatic test_relay_stress();
       foreach (order_at[i])
         $display("  upstream %s %0d drawn at +%0d ns%s", order_kind[i] == 0 ? "Sync" : "Follow_Up",
                  seq + 16'(order_index[i]), order_at[i], order_kind[i] == 0 ? $sformatf(
-                 ", SFD %.0f end %.0f, %s", stress_sfd[order_index[i]], stress_end[order_index[i]],
-                 stress_paired[order_index[i]] ? "paired" : "replaced") : "");
+                 ", SFD %.0f end %.0f, %s", relay_stress_sfd[order_index[i]], relay_stress_end[order_index[i]],
+                 relay_stress_paired[order_index[i]] ? "paired" : "replaced") : "");
       for (int m = 0; m < NP; m++)
         if (masters[m])
-          foreach (stress_wire[m][i])
+          foreach (relay_stress_wire[m][i])
             $display("  port %0d %s %0d at %.0f ns, origin ns %0d", m,
-                     stress_wire[m][i].msg_type == MSG_SYNC ? "Sync" : "Follow_Up",
-                     stress_wire[m][i].seq, stress_wire[m][i].sfd,
-                     stress_wire[m][i].origin[31:0] - UPSTREAM_ORIGIN[31:0]);
+                     relay_stress_wire[m][i].msg_type == MSG_SYNC ? "Sync" : "Follow_Up",
+                     relay_stress_wire[m][i].seq, relay_stress_wire[m][i].sfd,
+                     relay_stress_wire[m][i].origin[31:0] - UPSTREAM_ORIGIN[31:0]);
       $display("  IRQ_STATUS 0x%04h at %.0f ns", data, $realtime);
     end
     $display("relay_stress: round %0d, %0d Syncs, spacing class %0d, %0d replaced before their Follow_Up%s",
@@ -514,17 +514,17 @@ task automatic test_relay_stress();
   end
 
   $display("relay_stress: %0d rounds (%0d back to back, %0d at 60 to 600 ns, %0d at 0.6 to 4 us), %0d with stalls, %0d background frames",
-           STRESS_ROUNDS, gap_class_rounds[0], gap_class_rounds[1], gap_class_rounds[2],
-           stress_stall_rounds, stress_background);
+           RELAY_STRESS_ROUNDS, gap_class_rounds[0], gap_class_rounds[1], gap_class_rounds[2],
+           relay_stress_stall_rounds, relay_stress_background);
   $display("relay_stress: %0d rounds with a receive overflow on the slave port, %0d upstream frames cut",
-           stress_lossy_rounds, stress_cut);
+           relay_stress_lossy_rounds, relay_stress_cut);
   $display("relay_stress: upstream %0d Syncs and %0d Follow_Ups, %0d Follow_Ups after the next Sync, %0d Syncs replaced; Sync ends %.0f to %.0f ns apart, Follow_Ups up to %.0f ns after their Sync",
-           stress_syncs_sent, stress_fups_sent, stress_fup_after_next, stress_unpaired,
-           stress_gap_min, stress_gap_max, stress_fup_max);
+           relay_stress_syncs_sent, relay_stress_fups_sent, relay_stress_fup_after_next, relay_stress_unpaired,
+           relay_stress_gap_min, relay_stress_gap_max, relay_stress_fup_max);
   $display("relay_stress: master ports sent %0d Syncs and %0d Follow_Ups, %0d Syncs counted replaced; %0d Follow_Ups owed without doubt; no Follow_Up for %0d Syncs of replaced or cut upstream Syncs and %0d of late reports",
-           stress_wire_syncs, stress_wire_fups, stress_replaced, stress_strict,
-           stress_excused_unpaired, stress_excused_late);
-  check(stress_unpaired > 0 && stress_fup_after_next > 0 && stress_stall_rounds > 0 &&
-        stress_strict > 0 && gap_class_rounds[0] > 0, "relay_stress: a stimulus class was not drawn");
+           relay_stress_wire_syncs, relay_stress_wire_fups, relay_stress_replaced, relay_stress_strict,
+           relay_stress_excused_unpaired, relay_stress_excused_late);
+  check(relay_stress_unpaired > 0 && relay_stress_fup_after_next > 0 && relay_stress_stall_rounds > 0 &&
+        relay_stress_strict > 0 && gap_class_rounds[0] > 0, "relay_stress: a stimulus class was not drawn");
   relay_end();
 endtask
