@@ -271,9 +271,11 @@ review of its own.
        with no Follow_Up.
      - high
      - A Sync flag is picked only on a master port and withdrawn when the
-       port leaves that role, and no Sync of a domain is picked while a
-       request of that domain is held.
-     - ``msg_onestep_leave``, ``msg_onestep_cancel_pick``, ``sys_gm_change``
+       port leaves that role, even if the role returns before the withdrawal
+       is counted, and no Sync of a domain is picked while a request of that
+       domain is held.
+     - ``msg_onestep_leave``, ``msg_onestep_cancel_pick``, ``msg_role_return``,
+       ``msg_role_blip``, ``msg_role_pair``, ``sys_gm_change``
    * - DR-20
      - An Announce right after a slave-port change leaves with the new
        grandmaster's vector and no path-trace TLV.

@@ -158,19 +158,26 @@ of its domain is held, so a pick never meets a withdrawal or replacement of
 the same flag.
 
 A Sync is only sent on a master port of its domain (``port_role``). A Sync
-flag of a port that is not ``ROLE_MASTER`` is never picked, and it is
-withdrawn and counted as ``RSN_REPLACED`` as soon as the port's Sync discard
-event is free and no Sync request is taken in that cycle, lowest domain first.
-This covers a port that leaves the master role while its Sync waits behind a
-full MAC, for example at a grandmaster change, where the withdrawal from
-``wc_sync`` names only the ports that are still master.
+flag that is pending in a cycle when its port is not ``ROLE_MASTER`` of the
+domain is marked as left, and it is never picked after that, even if the role
+turns back to master. It is withdrawn and counted once as ``RSN_REPLACED`` as
+soon as the port's Sync discard event is free and no Sync request is taken in
+that cycle, lowest domain first. This covers a port that leaves the master
+role while its Sync waits behind a full MAC, for example at a grandmaster
+change, where the withdrawal from ``wc_sync`` names only the ports that are
+still master. We keep the mark because ``wc_sync`` drops its record of the
+Sync and ``wc_msg_slots`` clears the one-step slot in the first cycle off the
+master role, so one such cycle is enough to withdraw the Sync. A Sync request
+of the domain that sets the flag again, or a one-step slot that answers for
+it, makes a new flag without the mark.
 
 Scheduling
 ----------
 
 A port is eligible when it is up, one of its two slots is free, and at least
 one of its flags is set whose record is free. A Sync flag also needs the port
-to be a master port of its domain, and it is skipped while a Sync request of
+to be a master port of its domain and no mark of having left that role (see
+Replacement and withdrawal), and it is skipped while a Sync request of
 its domain is held on ``sync_tx``. The one exception is a one-step Sync whose
 slot has answered after its own request's loads started. Among eligible ports the
 scheduler picks by round robin, one pick a cycle, while the builder can take a

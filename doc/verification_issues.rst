@@ -77,8 +77,7 @@ Open items that are not test failures
   specification allows it. ``tio_setting_sweep`` leaves no room for it.
 - A one-step frame picked before its Sync's withdrawal reaches ``wc_msg``, and
   which then falls back in the shim, gets no Follow_Up, because ``wc_sync``
-  has dropped the record. A port whose role turns back to master before the
-  withdrawal of its Sync flag is counted sends that Sync two-step.
+  has dropped the record.
 - The pending count of one-step fallbacks (15 per port) covers the nine that a
   10 Gb/s port can pass during a counter clear. Fallbacks at the line rate on
   every port for a long time, with every other counter source busy, could

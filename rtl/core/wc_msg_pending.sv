@@ -230,10 +230,13 @@ module wc_msg_pending
 
   // Ports that left the master role. The lowest such domain of a port has its
   // Sync flag withdrawn and counted as replaced, once the port's discard event
-  // is free and no Sync request is applied in the cycle.
+  // is free and no Sync request is applied in the cycle. A flag seen pending
+  // off the master role is marked left until then, because wc_sync and the
+  // one-step slot have already dropped its Sync even if the role comes back.
   logic [NP-1:0]               leave;
   logic [NP-1:0][DOMAIN_W-1:0] leave_domain;
   logic [NP-1:0]               withdraw;
+  logic [NP-1:0][      ND-1:0] left_master;
 
   always_comb begin
     for (int p = 0; p < NP; p++) begin
@@ -241,13 +244,33 @@ module wc_msg_pending
       leave_domain[p] = '0;
       for (int d = ND - 1; d >= 0; d--) begin
         if (pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(d)] &&
-            port_role[d][p] != ROLE_MASTER) begin
+            (port_role[d][p] != ROLE_MASTER || left_master[p][d])) begin
           leave[p] = 1'b1;
           leave_domain[p] = DOMAIN_W'(d);
         end
       end
       withdraw[p] = leave[p] && port_up[p] && !sync_apply && !sync_evt_valid[p] &&
           (sync_evt_valid == '0 || !sync_evt_cancel);
+    end
+  end
+
+  // A flag written again by a request or a slot is a fresh one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_master <= '0;
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        for (int d = 0; d < ND; d++) begin
+          if (pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(d)] &&
+              port_role[d][p] != ROLE_MASTER) begin
+            left_master[p][d] <= 1'b1;
+          end
+        end
+        if (sync_apply && req_ports[p]) left_master[p][sync_tx.domain] <= 1'b0;
+        if (withdraw[p]) left_master[p][leave_domain[p]] <= 1'b0;
+        if (os_flag_set[p]) left_master[p][os_load_domain] <= 1'b0;
+        if (!port_up[p]) left_master[p] <= '0;
+      end
     end
   end
 
@@ -393,7 +416,7 @@ module wc_msg_pending
     for (int p = 0; p < NP; p++) begin
       candidate[p] = pending[p] & record_free[p];
       for (int d = 0; d < ND; d++) begin
-        if (port_role[d][p] != ROLE_MASTER) begin
+        if (port_role[d][p] != ROLE_MASTER || left_master[p][d]) begin
           candidate[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(d)] = 1'b0;
         end
       end
@@ -648,6 +671,19 @@ module wc_msg_pending
     assert property (@(posedge clk) disable iff (!rst_n) !port_up[p] |=> pending[p] == '0 ||
         port_up[p]);
   end
+
+  // a flag marked left is still pending and is never picked
+  for (genvar p = 0; p < NP; p++) begin : g_left
+    for (genvar d = 0; d < ND; d++) begin : g_domain
+      a_left_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          left_master[p][d] |-> pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(d)]);
+    end
+  end
+
+  a_left_not_picked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_pick && pick_job.kind == TXK_SYNC |-> !left_master[pick_job.port][pick_job.domain]);
 
   // a Follow_Up request waits for its pending flag and never replaces it
   a_fup_not_replaced :
