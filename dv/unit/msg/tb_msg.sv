@@ -3837,10 +3837,86 @@ module tb_msg;
     check_tx_counts();
   endtask
 
+  // As above, but the role of domain 2 turns back to master in the cycle after
+  // the port left it. One non-master cycle is enough to withdraw the Sync.
+  task automatic test_role_blip();
+    int p;
+    int replaced;
+    int one[NP], two[NP];
+    p = 4;
+    stall_port(p);
+    replaced = cnt_discard[RSN_REPLACED][MSG_SYNC];
+    cnt_ready_pct = 0;
+    send_sync(NP'(1 << p), 2, 16'h0B10);
+    send_sync(NP'(1 << p), 1, 16'h0B11);
+    send_sync(NP'(1 << p), 1, 16'h0B12);
+    send_sync(NP'(1 << p), 1, 16'h0B13);
+    wait_cycles(10);
+    snapshot(2, one, two);
+    port_role[2][p] = ROLE_SLAVE;
+    wait_cycles(1);
+    port_role[2][p] = ROLE_MASTER;
+    wait_cycles(30);
+    cnt_ready_pct = 80;
+    ready_pct[p] = 100;
+    drain();
+    expect_count("Syncs of domain 2 sent on port 4 after a one-cycle leave",
+                 one_step_frames[p][2] - one[p] + two_step_frames[p][2] - two[p], 0);
+    expect_count("Syncs counted as replaced", cnt_discard[RSN_REPLACED][MSG_SYNC] - replaced, 3);
+    check_tx_counts();
+  endtask
+
+  // Port 6 holds Syncs of domains 1 and 2 behind a stalled MAC, with counting
+  // held, and leaves the master role of both in one cycle. Domain 1 returns to
+  // master while both withdrawals wait. Neither Sync may be sent and both are
+  // counted as replaced. A later Sync of domain 1 sets a fresh flag and is sent.
+  task automatic test_role_pair();
+    int p;
+    int replaced;
+    int one1[NP], two1[NP], one2[NP], two2[NP];
+    p = 6;
+    stall_port(p);
+    replaced = cnt_discard[RSN_REPLACED][MSG_SYNC];
+    cnt_ready_pct = 0;
+    send_sync(NP'(1 << p), 1, 16'h0B20);
+    send_sync(NP'(1 << p), 2, 16'h0B21);
+    send_sync(NP'(1 << p), 2, 16'h0B22);
+    // the second replacement holds the port's discard event, so both
+    // withdrawals wait
+    send_sync(NP'(1 << p), 2, 16'h0B23);
+    wait_cycles(10);
+    snapshot(1, one1, two1);
+    snapshot(2, one2, two2);
+    port_role[1][p] = ROLE_PASSIVE;
+    port_role[2][p] = ROLE_PASSIVE;
+    wait_cycles(5);
+    port_role[1][p] = ROLE_MASTER;
+    wait_cycles(30);
+    cnt_ready_pct = 80;
+    ready_pct[p] = 100;
+    drain();
+    expect_count("Syncs of domain 1 sent on port 6 after it left the master role",
+                 one_step_frames[p][1] - one1[p] + two_step_frames[p][1] - two1[p], 0);
+    expect_count("Syncs of domain 2 sent on port 6 after it left the master role",
+                 one_step_frames[p][2] - one2[p] + two_step_frames[p][2] - two2[p], 0);
+    expect_count("Syncs counted as replaced", cnt_discard[RSN_REPLACED][MSG_SYNC] - replaced, 4);
+
+    // the port is master of domain 1 again, so a new Sync leaves
+    snapshot(1, one1, two1);
+    send_sync(NP'(1 << p), 1, 16'h0B24);
+    drain();
+    expect_count("Syncs of domain 1 sent on port 6 after the return",
+                 one_step_frames[p][1] - one1[p] + two_step_frames[p][1] - two1[p], 1);
+    port_role[2][p] = ROLE_MASTER;
+    check_tx_counts();
+  endtask
+
   task automatic request_race_test(input string name);
     case (name)
       "fup_report_wait": test_fup_report_wait();
       "role_return": test_role_return();
+      "role_blip": test_role_blip();
+      "role_pair": test_role_pair();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
