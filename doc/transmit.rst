@@ -1067,7 +1067,8 @@ Counter events
    * - ``tlast`` taken
      - ``CNT_TX``, ``RSN_NONE``
      - of the frame's kind
-   * - Sync or Pdelay request replaced, or Sync withdrawn by a newer Sync
+   * - Sync or Pdelay request replaced, or Sync withdrawn by a newer Sync or
+       because its port left the master role
      - ``CNT_DISCARD``, ``RSN_REPLACED``
      - of the request
    * - Sync withdrawn by ``cancel``

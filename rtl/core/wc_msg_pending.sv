@@ -416,7 +416,8 @@ module wc_msg_pending
     for (int p = 0; p < NP; p++) begin
       candidate[p] = pending[p] & record_free[p];
       for (int d = 0; d < ND; d++) begin
-        if (port_role[d][p] != ROLE_MASTER || left_master[p][d]) begin
+        if (left_master[p][d]) candidate[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(d)] = 1'b0;
+        if (port_role[d][p] != ROLE_MASTER) begin
           candidate[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(d)] = 1'b0;
         end
       end
