@@ -11,7 +11,7 @@ include tools/flow.mk
 all: lint test elab
 
 # The testbenches give no time unit of their own to the RTL, so slang takes 1 ns for it
-TESTBENCH_LISTS = dv/unit/*/tests.list dv/system/tests.list dv/top/tests.list dv/net/tests.list
+TESTBENCH_LISTS = dv/unit/*/tests.list dv/system/tests*.list dv/top/tests.list dv/net/tests.list
 
 lint:
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP)
@@ -31,8 +31,10 @@ test:
 # The servo runs take over 4.5 CPU minutes each under Verilator, and the bmca testbench's
 # one large task function was not seen to finish compiling there in 14 CPU minutes, so those
 # two lists run in the simulator only, and coverage counts wc_servo and wc_bmca from the
-# system list.
-SIMULATOR_ONLY_LISTS = dv/unit/servo/tests.list dv/unit/bmca/tests.list
+# system list. The randomized system tests took over 12 CPU minutes a run under Verilator
+# (one reached 38 of its 48 rounds in 750 s) against under one in the simulator, so their
+# list runs in the simulator only too.
+SIMULATOR_ONLY_LISTS = dv/unit/servo/tests.list dv/unit/bmca/tests.list dv/system/tests_stress.list
 COVERAGE_LISTS = $(filter-out $(SIMULATOR_ONLY_LISTS),$(wildcard dv/unit/*/tests.list)) dv/formal/tests.list dv/system/tests.list
 # The tio runs cost several times as much CPU under Verilator as in the simulator, so each
 # tio test runs its first seed under Verilator and its other seeds in the simulator.

@@ -5,10 +5,14 @@ The simulator that runs the test suite counts no line or branch coverage, so
 we measure it by running the unit, formal-simulation and system testbenches a
 second time under Verilator 5.052. ``make coverage`` reads the lists
 ``dv/unit/*/tests.list``, ``dv/formal/tests.list`` and ``dv/system/tests.list``,
-so a new test is picked up without any change to the flow. The one exception
-is the ``servo`` list (``SIMULATOR_ONLY_LISTS`` in the Makefile). Its runs
-take over 4.5 CPU minutes each under Verilator, so it runs in the simulator
-only, and ``wc_servo`` is counted from the system list. Every test line
+so a new test is picked up without any change to the flow. The exceptions
+are the ``servo`` and ``bmca`` unit lists and the randomized system tests of
+``dv/system/tests_stress.list`` (``SIMULATOR_ONLY_LISTS`` in the Makefile).
+A servo run takes over 4.5 CPU minutes under Verilator, the bmca testbench was
+not seen to finish compiling there, and a randomized system run took over 12
+CPU minutes against under one in the simulator. These lists run in the
+simulator only, and ``wc_servo`` and ``wc_bmca`` are counted from the system
+list. Every test line
 runs on every one of its seeds, but for the ``tio`` list (below), the data of
 the passing runs are merged with
 ``verilator_coverage``, and ``dv/coverage/report.py`` gives the figures over
