@@ -366,6 +366,7 @@ module wc_gptp
   logic sync_tx_valid;
   wc_tx_req_t sync_tx;
   logic sync_tx_ready;
+  logic sync_tx_retry;
   logic pdelay_tx_valid;
   wc_tx_req_t pdelay_tx;
   logic pdelay_tx_ready;
@@ -454,6 +455,7 @@ module wc_gptp
       .tx_valid        (sync_tx_valid),
       .tx              (sync_tx),
       .tx_ready        (sync_tx_ready),
+      .tx_retry        (sync_tx_retry),
       .rpt_valid       (sync_rpt_valid),
       .rpt             (tx_rpt),
       .rpt_ready       (sync_rpt_ready),
@@ -548,6 +550,7 @@ module wc_gptp
       .sync_tx_valid     (sync_tx_valid),
       .sync_tx           (sync_tx),
       .sync_tx_ready     (sync_tx_ready),
+      .sync_tx_retry     (sync_tx_retry),
       .pdelay_tx_valid   (pdelay_tx_valid),
       .pdelay_tx         (pdelay_tx),
       .pdelay_tx_ready   (pdelay_tx_ready),

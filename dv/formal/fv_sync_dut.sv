@@ -123,6 +123,8 @@ module fv_sync_dut
       .tx_valid        (tx_valid),
       .tx              (tx),
       .tx_ready        (tx_ready),
+      // The proofs take every Follow_Up offered with tx_ready as sent
+      .tx_retry        (1'b0),
       .rpt_valid       (rpt_valid),
       .rpt             (rpt),
       .rpt_ready       (rpt_ready),

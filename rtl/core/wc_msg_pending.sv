@@ -1,8 +1,8 @@
 // Transmit requests and the pending flags. A request sets a flag per port and
 // record (kind and domain) and writes its body into the context RAM. The ref_id
 // of a Sync request waits in one register until it is written to its domain's
-// ref word. A Follow_Up request waits while its flag is still pending instead
-// of replacing it. The scheduler picks one flag a cycle, by round robin over
+// ref word. A Follow_Up request is handed back while its flag is still pending
+// instead of replacing it. The scheduler picks one flag a cycle, by round robin over
 // ports with a free slot and, within a port, Follow_Ups first. The pick reserves
 // the slot and the record and hands the job to the builder. A Sync flag is only
 // picked on a master port, and it is withdrawn once its port leaves the master role.
@@ -28,6 +28,7 @@ module wc_msg_pending
     input  logic                                   sync_tx_valid,
     input  tx_req_t                                sync_tx,
     output logic                                   sync_tx_ready,
+    output logic                                   sync_tx_retry,
     input  logic                                   pdelay_tx_valid,
     input  tx_req_t                                pdelay_tx,
     output logic                                   pdelay_tx_ready,
@@ -159,6 +160,7 @@ module wc_msg_pending
   logic                  sync_evt_cancel;
   logic                  sync_accept;
   logic                  sync_discard;
+  logic                  sync_hand_back;
   logic                  sync_one_step;
   logic                  sync_apply;
   logic                  sync_domain_busy;
@@ -188,6 +190,9 @@ module wc_msg_pending
         !req_evt_valid[SRC_SYNC];
     sync_discard = sync_tx_valid && init_done && !sync_is_sync &&
         !(sync_is_fup && sync_port_ok) && !req_evt_valid[SRC_SYNC];
+    // A Follow_Up that meets its own port and domain still pending or in the
+    // builder is handed back, so wc_sync can send other ports meanwhile
+    sync_hand_back = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && sync_conflict;
     // a ref_id of another domain still waiting for its write holds a request
     sync_ref_room = sync_tx.cancel || !sync_ref_valid || sync_ref_domain == sync_tx.domain;
     sync_reason_room = sync_evt_valid == '0 || sync_evt_cancel == sync_tx.cancel;
@@ -214,7 +219,8 @@ module wc_msg_pending
     end
   end
 
-  assign sync_tx_ready = sync_accept;
+  assign sync_tx_ready = sync_accept || sync_hand_back;
+  assign sync_tx_retry = sync_hand_back;
 
   // A Sync request is applied to the flags when it is taken, or for a
   // one-step Sync when its loads start. wc_msg_slots hears of every port
@@ -649,10 +655,14 @@ module wc_msg_pending
         port_up[p]);
   end
 
-  // a Follow_Up request waits for its pending flag and never replaces it
+  // a Follow_Up request is handed back while its flag is pending and never replaces it
   a_fup_not_replaced :
   assert property (@(posedge clk) disable iff (!rst_n)
       sync_accept && sync_is_fup && sync_port_ok |-> !pending[sync_port][sync_rec]);
+
+  a_sync_hand_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_hand_back |-> sync_is_fup && !sync_accept);
 `endif
 
   /* verilator lint_on WIDTHTRUNC */

@@ -51,6 +51,7 @@ module wc_sync
     output logic       tx_valid,
     output wc_tx_req_t tx,
     input  logic       tx_ready,
+    input  logic       tx_retry,
 
     input  logic       rpt_valid,
     input  wc_tx_rpt_t rpt,
@@ -386,7 +387,8 @@ module wc_sync
       .ctx_rsp            (ctx_rsp),
       .tx_valid           (tx_valid),
       .tx                 (tx),
-      .tx_ready           (tx_ready)
+      .tx_ready           (tx_ready),
+      .tx_retry           (tx_retry)
   );
 
   wc_sync_context #(
@@ -474,7 +476,7 @@ module wc_sync
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NP; p++) for (int d = 0; d < ND; d++) fup_sent[p][d] <= 1'b0;
-    end else if (tx_valid && tx_ready && tx.kind == TXK_FOLLOW_UP) begin
+    end else if (tx_valid && tx_ready && !tx_retry && tx.kind == TXK_FOLLOW_UP) begin
       for (int p = 0; p < NP; p++) begin
         if (tx.port_mask[p]) begin
           fup_sent[p][tx.domain] <= 1'b1;
@@ -485,7 +487,7 @@ module wc_sync
   end
 
   always @(posedge clk) begin
-    if (rst_n && tx_valid && tx_ready && tx.kind == TXK_FOLLOW_UP) begin
+    if (rst_n && tx_valid && tx_ready && !tx_retry && tx.kind == TXK_FOLLOW_UP) begin
       assert ($onehot(tx.port_mask));
       for (int p = 0; p < NP; p++) begin
         if (tx.port_mask[p]) begin

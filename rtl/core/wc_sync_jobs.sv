@@ -1,7 +1,8 @@
 // Job slots of the Sync relay and the transmit channel they share. Each slot
 // runs one ALU chain. Their ALU, lookup and context requests go through
 // wc_sync_arbiter, and the transmit channel here serves the queued Sync
-// requests ahead of the Follow_Ups of the jobs.
+// requests ahead of the Follow_Ups of the jobs. A Follow_Up that wc_msg hands
+// back stays with its job, and the other jobs get the channel before it again.
 module wc_sync_jobs
   import wc_pkg::*;
   import wc_sync_pkg::*;
@@ -124,7 +125,8 @@ module wc_sync_jobs
 
     output logic       tx_valid,
     output wc_tx_req_t tx,
-    input  logic       tx_ready
+    input  logic       tx_ready,
+    input  logic       tx_retry
 );
 
   localparam int unsigned TX_SOURCES = JOBS + 1;
@@ -426,8 +428,10 @@ module wc_sync_jobs
     end
   end
 
-  // Transmit arbitration: queued Syncs and cancels, then Follow_Ups
+  // Transmit arbitration: queued Syncs and cancels, then Follow_Ups from the
+  // turn on, which moves past a job whose request was handed back
   logic                                  tx_locked;
+  logic                [      JOB_W-1:0] tx_turn;
   logic                [TX_SOURCE_W-1:0] tx_locked_source;
   logic                [TX_SOURCE_W-1:0] tx_source;
   logic                [      JOB_W-1:0] tx_job;
@@ -455,6 +459,9 @@ module wc_sync_jobs
           tx_valid  = 1'b1;
           tx_source = TX_SOURCE_W'(j + 1);
         end
+      end
+      for (int j = JOBS - 1; j >= 0; j--) begin
+        if (job_tx_want[j] && JOB_W'(j) >= tx_turn) tx_source = TX_SOURCE_W'(j + 1);
       end
     end
     tx_job = JOB_W'(tx_source - TX_SOURCE_W'(1));
@@ -521,7 +528,7 @@ module wc_sync_jobs
     txq_pop = tx_valid && tx_ready && tx_source == '0;
     for (int j = 0; j < JOBS; j++) begin
       job_tx_shown[j] = tx_valid && tx_source == TX_SOURCE_W'(j + 1);
-      job_tx_grant[j] = job_tx_shown[j] && tx_ready;
+      job_tx_grant[j] = job_tx_shown[j] && tx_ready && !tx_retry;
     end
   end
 
@@ -535,10 +542,17 @@ module wc_sync_jobs
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tx_turn <= '0;
+    else if (tx_valid && tx_retry) tx_turn <= (32'(tx_job) == JOBS - 1) ? '0 : tx_job + 1'b1;
+  end
+
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_ready |=> tx_valid && $stable(
       tx
   ));
+  assert property (@(posedge clk) disable iff (!rst_n) tx_retry |-> tx_valid && tx_ready &&
+      tx.kind == TXK_FOLLOW_UP && tx_source != '0);
   assert property (@(posedge clk) disable iff (!rst_n) lookup_rsp_valid |-> fup_job_active);
   logic [JOBS-1:0] prepare_busy;
 

@@ -45,6 +45,7 @@ module tb_msg;
   logic port_up[NP];
   wc_role_vec_t port_role;
   logic sync_tx_valid = 0, sync_tx_ready;
+  logic sync_tx_retry;
   wc_tx_req_t sync_tx = '0;
   logic pdelay_tx_valid = 0, pdelay_tx_ready;
   wc_tx_req_t pdelay_tx = '0;
@@ -113,6 +114,7 @@ module tb_msg;
       .sync_tx_valid     (sync_tx_valid),
       .sync_tx           (sync_tx),
       .sync_tx_ready     (sync_tx_ready),
+      .sync_tx_retry     (sync_tx_retry),
       .pdelay_tx_valid   (pdelay_tx_valid),
       .pdelay_tx         (pdelay_tx),
       .pdelay_tx_ready   (pdelay_tx_ready),
@@ -1097,13 +1099,31 @@ module tb_msg;
     @(negedge clk); \
     VALID = 0;
 
+  // As wc_sync does, a Follow_Up that is handed back is offered again unchanged,
+  // after any other request waiting for the channel has had its turn
+  int sync_handed_back = 0;
+
   task automatic sync_request(input wc_tx_req_t r);
-    wait (!sync_busy);
-    sync_busy = 1;
-    @(negedge clk);
-    sync_tx = r;
-    `TB_MSG_OFFER(sync_tx_valid, sync_tx_ready)
-    sync_busy = 0;
+    bit handed_back;
+    forever begin
+      wait (!sync_busy);
+      sync_busy = 1;
+      @(negedge clk);
+      sync_tx = r;
+      sync_tx_valid = 1;
+      forever begin
+        #0.5;
+        if (sync_tx_ready) break;
+        @(negedge clk);
+      end
+      handed_back = sync_tx_retry;
+      @(negedge clk);
+      sync_tx_valid = 0;
+      sync_busy = 0;
+      if (!handed_back) break;
+      sync_handed_back++;
+      @(posedge clk);
+    end
   endtask
 
   task automatic pdelay_request(input wc_tx_req_t r);
@@ -3578,17 +3598,22 @@ module tb_msg;
   endtask
 
   // Two Follow_Ups of one port and domain, the second requested while the first
-  // is still pending behind a stalled MAC. The second waits, and both leave in
-  // order with their own bodies.
+  // is still pending behind a stalled MAC. The second is handed back until the
+  // first is built, a Follow_Up and a Sync of other ports are taken meanwhile,
+  // and both Follow_Ups of the port leave in order with their own bodies.
   task automatic test_fup_wait();
     int p;
+    int waited;
+    int handed_back;
     logic [15:0] seq_first;
     logic [15:0] seq_second;
     bit second_done;
+    bit others_done[2];
     p = 5;
     load_gm_fields();
-    send_sync(NP'(1 << p), 0, 16'h0510);
+    send_sync(NP'(1 << p) | NP'(1 << 7), 0, 16'h0510);
     wait_reported(p, 0, 1);
+    wait_reported(7, 0, 1);
     seq_first = reported_seq[p][0];
     send_sync(NP'(1 << p), 0, 16'h0511);
     wait_reported(p, 0, 2);
@@ -3602,6 +3627,7 @@ module tb_msg;
     send_sync(NP'(1 << p), 2, 16'h0513);
     wait_cycles(60);
     send_fup(p, 0, random_fup(seq_first), 1, 16'h0520);
+    handed_back = sync_handed_back;
     second_done = 0;
     fork
       begin
@@ -3611,6 +3637,28 @@ module tb_msg;
     join_none
     wait_cycles(200);
     if (frames_kind[p][TXK_FOLLOW_UP] != 0) fail("a Follow_Up left while the MAC was stalled");
+    if (second_done) fail("the second Follow_Up was taken while the first was pending");
+    if (sync_handed_back == handed_back) fail("the second Follow_Up was never handed back");
+
+    // the channel stays free for other ports while the second is handed back
+    others_done = '{0, 0};
+    fork
+      begin
+        send_fup(7, 0, random_fup(reported_seq[7][0]), 1, 16'h0522);
+        others_done[0] = 1;
+      end
+      begin
+        send_sync(NP'(1 << 8), 3, 16'h0514);
+        others_done[1] = 1;
+      end
+    join_none
+    waited = 0;
+    while (!(others_done[0] && others_done[1]) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!others_done[0]) fail("a Follow_Up of port 7 was not taken while port 5 waited");
+    if (!others_done[1]) fail("a Sync of port 8 was not taken while port 5 waited");
     if (second_done) fail("the second Follow_Up was taken while the first was pending");
 
     ready_pct[p] = 100;
@@ -3642,6 +3690,7 @@ module tb_msg;
            ));
     end
     if (fup_bodies[p][0].size() != 0) fail("a Follow_Up body was not sent");
+    if (fup_bodies[7][0].size() != 0) fail("the Follow_Up of port 7 was not sent");
     expect_count("Follow_Ups replaced", cnt_discard[RSN_REPLACED][MSG_FOLLOW_UP], 0);
     expect_count("refused Follow_Ups", irq_refused, 0);
     check_tx_counts();
@@ -3708,6 +3757,14 @@ module tb_msg;
   bit job_model = 0;
   int jobs_busy = 0;
 
+  typedef struct {
+    int port;
+    int domain;
+    logic [15:0] sequence_id;
+  } job_fup_t;
+  job_fup_t job_fups[$];
+  int job_fups_sent = 0;
+
   always @(negedge clk) begin
     #0.2;
     if (job_model && jobs_busy >= SYNC_JOB_SLOTS && sync_rpt_valid && rpt.two_step &&
@@ -3720,21 +3777,40 @@ module tb_msg;
     if (rst_n && job_model && sync_rpt_valid && sync_rpt_ready && rpt.kind == TXK_SYNC &&
         rpt.two_step && !rpt.dropped) begin
       jobs_busy++;
+      job_fups.push_back('{int'(rpt.port), int'(rpt.domain), rpt.sequence_id});
     end
   end
 
+  // The Follow_Ups of the jobs, each freeing its slot when taken
+  task automatic send_job_fups();
+    while (job_model || job_fups.size() != 0) begin
+      if (job_fups.size() != 0) begin
+        job_fup_t job_fup;
+        job_fup = job_fups.pop_front();
+        send_fup(job_fup.port, job_fup.domain, random_fup(job_fup.sequence_id));
+        jobs_busy--;
+        job_fups_sent++;
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
   // Three Follow_Ups of port 5 and domain 0. The first is sent and its report
   // comes back late, the second waits for the first's record, and the third
-  // waits on sync_tx for the second. Syncs on ports 0 to 3 report meanwhile and
-  // fill the job slots, as at wc_sync. With the MAC taking every frame, the
-  // third request must still be taken.
+  // is handed back while the second is pending. Syncs on ports 0 to 3 report
+  // meanwhile and fill the job slots, whose Follow_Ups take the channel between
+  // the offers of the third, as at wc_sync. With the MAC taking every frame,
+  // the third request must still be taken.
   localparam int FUP_REPORT_WAIT_BOUND = 2000;
 
   task automatic test_fup_report_wait();
     int p;
     int waited;
+    int handed_back;
     logic [15:0] seq_a, seq_b, seq_c;
     bit third_done;
+    bit jobs_done;
     p = 5;
     load_gm_fields();
     send_sync(NP'(1 << p), 0, 16'h0530);
@@ -3774,11 +3850,18 @@ module tb_msg;
     send_sync(NP'(10'h00F), 1, 16'h0550);
     jobs_busy = 1;
     job_model = 1;
+    handed_back = sync_handed_back;
     third_done = 0;
+    jobs_done = 0;
     fork
       begin
         send_fup(p, 0, random_fup(seq_c), 1, 16'h0542);
+        jobs_busy--;
         third_done = 1;
+      end
+      begin
+        send_job_fups();
+        jobs_done = 1;
       end
     join_none
     waited = 0;
@@ -3794,12 +3877,18 @@ module tb_msg;
     // let the reports through, so the rest of the run still drains
     job_model = 0;
     wait (third_done);
+    wait (jobs_done);
     for (int q = 0; q < 4; q++) begin
       rpt_min[q] = 5;
       rpt_max[q] = 40;
     end
     drain();
+    if (sync_handed_back == handed_back) fail("the third Follow_Up was never handed back");
+    if (job_fups_sent == 0) fail("no Follow_Up of ports 0 to 3 was sent");
     if (fup_bodies[p][0].size() != 0) fail("a Follow_Up body was not sent");
+    for (int q = 0; q < 4; q++) begin
+      if (fup_bodies[q][1].size() != 0) fail($sformatf("a Follow_Up of port %0d was not sent", q));
+    end
     expect_count("refused Follow_Ups", irq_refused, 0);
     check_tx_counts();
   endtask

@@ -52,6 +52,7 @@ module tb_sync;
   logic tx_valid;
   wc_tx_req_t tx;
   logic tx_ready;
+  logic tx_retry;
   logic rpt_valid;
   wc_tx_rpt_t rpt;
   logic rpt_ready;
@@ -136,6 +137,7 @@ module tb_sync;
       .tx_valid        (tx_valid),
       .tx              (tx),
       .tx_ready        (tx_ready),
+      .tx_retry        (tx_retry),
       .rpt_valid       (rpt_valid),
       .rpt             (rpt),
       .rpt_ready       (rpt_ready),
@@ -226,6 +228,7 @@ module tb_sync;
       .tx_valid     (tx_valid),
       .tx           (tx),
       .tx_ready     (tx_ready),
+      .tx_retry     (tx_retry),
       .rpt_valid    (rpt_valid),
       .rpt          (rpt),
       .rpt_ready    (rpt_ready),
@@ -3083,6 +3086,88 @@ module tb_sync;
     rx_offer_at_once = 1'b0;
   endtask
 
+  // wc_msg hands back the Follow_Up of one master port of domain 0 again and
+  // again. Its port reports first, so its job offers first. The Follow_Ups of
+  // the other master ports and a Sync request of domain 1 must be taken
+  // meanwhile, and the held port's Follow_Up must be taken exactly once after
+  // the hand-backs stop, as it was first offered.
+  localparam int HAND_BACK_CYCLES = 3000;
+
+  task automatic test_fup_hand_back();
+    int slave;
+    int held;
+    int waited;
+    int others;
+    int held_taken;
+    bit sync_taken;
+    logic [15:0] sequence_id;
+    logic [15:0] sequence_other;
+    wc_tx_req_t held_req;
+    slave = 0;
+    held = 5;
+    set_roles(0, slave, 9);
+    set_roles(1, 9, 4);
+    msg.tx_ready_percent = 100;
+    for (int p = 0; p < NP; p++) msg.report_hold[p] = (p == held) ? 0 : 400;
+    wait_cycles(20);
+    @(negedge clk);
+    msg.hand_back_port = held;
+    msg.hand_back_domain = 0;
+    msg.hand_back_on = 1'b1;
+    sequence_id = next_sequence[0]++;
+    send_sync(0, slave, sequence_id);
+    wait_cycles(50);
+    send_fup(0, slave, sequence_id);
+    waited = 0;
+    while (msg.hand_back_count == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (msg.hand_back_count == 0) fail("the held port's Follow_Up was never offered");
+    sequence_other = next_sequence[1]++;
+    send_sync(1, 9, sequence_other);
+    wait_cycles(HAND_BACK_CYCLES);
+
+    // what was taken while the held port was handed back
+    others = 0;
+    held_taken = 0;
+    foreach (msg.fup_log[i]) begin
+      if (msg.fup_log[i].req.domain == '0 && msg.fup_log[i].req.ref_id == sequence_id) begin
+        if (msg.fup_log[i].req.port_mask[held]) held_taken++;
+        else if (msg.fup_log[i].cycle > msg.hand_back_first) others++;
+      end
+    end
+    sync_taken = 1'b0;
+    foreach (msg.sync_log[i]) begin
+      if (msg.sync_log[i].req.domain == 1 && !msg.sync_log[i].req.cancel &&
+          msg.sync_log[i].req.ref_id == sequence_other && msg.sync_log[i].cycle > msg.hand_back_first)
+        sync_taken = 1'b1;
+    end
+    $display("hand-backs %0d, other Follow_Ups taken meanwhile %0d", msg.hand_back_count, others);
+    if (msg.hand_back_count < 100) fail("the held port's Follow_Up was not offered again");
+    if (others != 8) fail($sformatf("%0d of 8 other Follow_Ups taken during the hand-backs", others));
+    if (!sync_taken) fail("the Sync request of domain 1 was not taken during the hand-backs");
+    if (held_taken != 0) fail("the held port's Follow_Up was taken while it was handed back");
+
+    // the held Follow_Up leaves once, as first offered
+    @(negedge clk);
+    msg.hand_back_on = 1'b0;
+    wait_cycles(200);
+    held_taken = 0;
+    foreach (msg.fup_log[i]) begin
+      if (msg.fup_log[i].req.domain == '0 && msg.fup_log[i].req.port_mask[held]) begin
+        held_taken++;
+        held_req = msg.fup_log[i].req;
+      end
+    end
+    if (held_taken != 1) fail($sformatf("the held port's Follow_Up was taken %0d times", held_taken));
+    else if (held_req != msg.hand_back_req) fail("the held port's Follow_Up changed between offers");
+    if (msg.hand_back_changed != 0)
+      fail($sformatf("the held port's Follow_Up changed in %0d offers", msg.hand_back_changed));
+    for (int p = 0; p < NP; p++) msg.report_hold[p] = 0;
+    send_fup(1, 9, sequence_other);
+  endtask
+
   task automatic run_test(input string name);
     $display("test %s", name);
     case (name)
@@ -3113,6 +3198,7 @@ module tb_sync;
       "timeout_window": test_timeout_window();
       "origin_prev_clear": test_origin_prev_clear();
       "prev_port_flap": test_prev_port_flap();
+      "fup_hand_back": test_fup_hand_back();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

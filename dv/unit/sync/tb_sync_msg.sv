@@ -18,6 +18,7 @@ module tb_sync_msg
     input  logic       tx_valid,
     input  wc_tx_req_t tx,
     output logic       tx_ready,
+    output logic       tx_retry,
 
     output logic       rpt_valid,
     output wc_tx_rpt_t rpt,
@@ -109,6 +110,15 @@ module tb_sync_msg
   logic                             ctx_ready_random;
   logic                             ctx_hold;
 
+  // Follow_Ups of one port and domain handed back while hand_back_on is set
+  bit                               hand_back_on = 1'b0;
+  int                               hand_back_port = 0;
+  int                               hand_back_domain = 0;
+  int unsigned                      hand_back_count = 0;
+  int unsigned                      hand_back_changed = 0;
+  longint unsigned                  hand_back_first;
+  wc_tx_req_t                       hand_back_req;
+
   // Directed tests: ready low for every request, read responses kept back
   logic                             ctx_stall = 1'b0;
   logic                             ctx_rsp_hold = 1'b0;
@@ -154,6 +164,9 @@ module tb_sync_msg
   assign onestep_offer = tx_valid && !tx.cancel && tx.kind == TXK_SYNC && offered_body.one_step;
   assign tx_ready = tx_ready_random &&
       !(onestep_offer && onestep_ready_delay != 0 && onestep_offered < onestep_ready_delay);
+
+  assign tx_retry = tx_valid && tx_ready && hand_back_on && tx.kind == TXK_FOLLOW_UP &&
+      tx.port_mask[hand_back_port] && tx.domain == DOMAIN_W'(hand_back_domain);
 
   assign ctx_hold = ctx_hold_armed && ctx_valid && ctx.write && ctx.addr == ctx_hold_addr;
   assign ctx_ready = ctx_ready_random && !ctx_hold && !ctx_stall;
@@ -205,8 +218,16 @@ module tb_sync_msg
     end else begin
       cycle++;
 
-      // Transmit requests
-      if (tx_valid && tx_ready) begin
+      // Transmit requests; a request handed back is offered again unchanged
+      if (tx_retry) begin
+        if (hand_back_count == 0) begin
+          hand_back_req   = tx;
+          hand_back_first = cycle;
+        end else if (tx != hand_back_req) begin
+          hand_back_changed++;
+        end
+        hand_back_count++;
+      end else if (tx_valid && tx_ready) begin
         tx_log_t entry;
         wc_tx_body_onestep_t body_view;
         body_view = wc_tx_body_onestep_t'(tx.body);
