@@ -301,5 +301,5 @@ review of its own.
      - A second Follow_Up request of one port and domain replaced the pending
        one, so the previous Sync's Follow_Up was lost behind a stalled MAC.
      - medium
-     - The request waits until the pending Follow_Up has been built.
+     - The request is handed back until the pending Follow_Up has been built.
      - ``msg_fup_wait``

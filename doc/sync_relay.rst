@@ -50,6 +50,9 @@ request and response structs are type parameters (``alu_req_t``,
    * - ``tx_*``
      - Two-step and one-step Sync requests, Sync withdrawals (``cancel`` = 1) and
        Follow_Up requests. A request is held unchanged until ``tx_ready``.
+   * - ``tx_retry``
+     - High with ``tx_ready`` when ``wc_msg`` hands a Follow_Up back. The job
+       keeps it and offers it again unchanged (see Meeting requests).
    * - ``rpt_*``
      - Egress reports of relayed Syncs, each with ``two_step``, the twoStepFlag
        with which the frame left. Reports of other kinds are taken and ignored.
@@ -827,10 +830,24 @@ Meeting requests
 
 Transmit requests of all domains leave in this order: queued Sync requests and
 withdrawals first, in the order of their events (a two-entry queue), then
-Follow_Ups of the job slots, lowest slot first. A request is held until
+Follow_Ups of the job slots in slot order from a turn. A request is held until
 ``tx_ready`` and nothing is dropped. When the queue is full, the sequencer
 stops taking messages and events until it drains. Timer events and
 ``gm_change`` pulses are latched per domain while the sequencer waits.
+
+``wc_msg`` hands a Follow_Up back while the Follow_Up before it on the same
+port and domain is still pending there or being built. The job then keeps its
+Follow_Up and the channel is free again in the next cycle. The turn moves to
+the slot after that job, so every other job that wants to send is offered
+before it offers again, and one waiting port does not hold the others. For
+example, with slot 0 waiting for port 5 and slots 1 and 2 holding Follow_Ups of
+ports 2 and 7, the channel offers slot 1, then slot 2, and only then slot 0
+again. The turn starts at slot 0 after reset and moves only at a hand-back.
+The waiting job changes nothing else. Its request is built at every offer as
+it is while held by ``tx_ready``, and a port that goes down has the next offer
+refused by ``wc_msg``, which ends the job as a take does. The job keeps the
+loaded context while it waits, so jobs of another relay wait for the loader
+meanwhile.
 
 Counter events wait in a two-entry queue and timer starts and stops in a
 four-entry queue. A sequencer step is taken only when the queues have room for all that
@@ -975,12 +992,13 @@ egress time within 1 ns. For originations the grandmaster model checks the
 origin in domain word 0, ``prepared`` and the rate in domain word 2 exactly
 against the domain clock at ``T(ref)`` on one anchor line, and the origin plus
 the completed correction against the domain time at the egress within 1 ns.
-Every transmit request must stay unchanged until ``tx_ready``. The ``wc_msg``
-model sends a port of a one-step request two-step at once when its
-``one_step_enable`` is clear as it takes the request, as ``wc_msg`` does, and
-reports each frame's twoStepFlag. A port must get a Follow_Up for every
-reported Sync that left two-step and none for one that left one-step. The
-``wc_msg`` model can hold ``tx_ready`` low for a set number of cycles on every
+Every transmit request must stay unchanged until ``tx_ready``, and a Follow_Up
+that is handed back must be offered again unchanged. The ``wc_msg`` model can
+hand back every Follow_Up of one port and domain. It sends a port of a one-step
+request two-step at once when its ``one_step_enable`` is clear as it takes the
+request, as ``wc_msg`` does, and reports each frame's twoStepFlag. A port must
+get a Follow_Up for every reported Sync that left two-step and none for one
+that left one-step. The ``wc_msg`` model can hold ``tx_ready`` low for a set number of cycles on every
 one-step request.
 
 The two directed tests below stall the context port by hand, give it one
@@ -1089,6 +1107,12 @@ slots and cycles named. Each test fails if its case was not reached.
        to 60 cycles into the stall or before the stamp. Every Follow_Up must
        carry the line in effect at the load, and no word of the grandmaster
        domain may be read
+   * - ``sync_fup_hand_back``
+     - the Follow_Up of one of nine master ports handed back for 3,000 cycles,
+       its port reporting first and the others 400 cycles later. The other
+       eight Follow_Ups and a Sync request of another domain must be taken
+       during the hand-backs, and the held Follow_Up exactly once afterwards,
+       equal to its first offer
 
 Every test starts from random flop contents (two-state random start of
 ``wc_sync``). All tests pass on their listed seeds (``make test``). Before
@@ -1103,3 +1127,6 @@ broken.
 The test ``sync_onestep_mode`` failed on all three seeds against a copy of the
 unit that chose the ports of the one-step request, and the Follow_Up of a
 report, by the value of ``one_step_enable`` in the cycle it handled them.
+The test ``sync_fup_hand_back`` failed on all three seeds against a copy that
+ignored ``tx_retry`` (the Follow_Up was never sent) and against one that took
+the hand-back but kept the fixed slot order (the other Follow_Ups waited).

@@ -25,6 +25,9 @@ Requests
 
 A request is a ``wc_tx_req_t``. Every channel follows the valid/ready rule of
 the unit interfaces, and a request is taken in the cycle where ready is high.
+On ``sync_tx`` and ``bmca_tx`` a retry signal may be high with ready, which
+hands the request back instead: nothing is written, no flag is set and nothing
+is counted, and the source offers it again later.
 
 .. list-table::
    :header-rows: 1
@@ -54,9 +57,11 @@ the unit interfaces, and a request is taken in the cycle where ready is high.
      - once every load has answered or been given up
    * - ``wc_sync``, ``TXK_FOLLOW_UP``
      - lowest set bit of ``port_mask``
-     - writes ``body`` and ``ref_id`` to port-domain word 1, sets the flag
-     - when the context RAM write is granted, but not while the flag is
-       pending or its frame waits for the builder or is being built
+     - writes ``body`` and ``ref_id`` to port-domain word 1, sets the flag. A
+       request whose flag is still pending, or whose frame waits for the
+       builder or is being built, is handed back at once (``sync_tx_retry``)
+     - when the context RAM write is granted, or in the cycle it arrives if it
+       is handed back
    * - ``wc_pdelay``, ``TXK_PDELAY_REQ``
      - lowest set bit, domain index 0
      - stores ``ref_id`` in port word 0 (read-modify-write), sets the flag
@@ -123,28 +128,35 @@ A Sync or Pdelay request whose flag is still set replaces the unsent older
 one, which is counted as a discard with reason ``RSN_REPLACED`` and the
 request's message type. Only the newest body is sent.
 
-A Follow_Up request never replaces a pending one. It waits, and holds the
-``sync_tx`` channel of ``wc_sync`` while it does, until the pending Follow_Up
-of its port and domain has been picked and built. It is then taken and sets
-the flag again, so both Follow_Ups leave in order, each with its own body.
-We need this because ``wc_sync`` runs two relays per domain, and each Sync
-sent two-step must get its own Follow_Up. For example, port 5 holds two Syncs
-of other domains in its slots while its MAC stalls. The Follow_Up of Sync A
-(domain 0) is pending when that of Sync B arrives. B's request waits, and once
-the MAC takes a frame, A's Follow_Up is picked first on the port (see
-Scheduling), then B's request is taken, and the port sends A's Follow_Up and
-then B's. The ``msg_fup_wait`` unit test runs this example, and
-``msg_refusals`` takes the port down while such a request waits.
+A Follow_Up request never replaces a pending one. Until the pending Follow_Up
+of its port and domain has been picked and built, the request is handed back
+in the cycle it arrives (``sync_tx_ready`` and ``sync_tx_retry`` high
+together). ``wc_sync`` keeps it and offers it again, unchanged, after its other
+requests waiting to be sent (sync relay specification, Meeting requests). Once
+taken, it sets the flag again, so both Follow_Ups leave in order, each with its
+own body. We need this because ``wc_sync`` runs two relays per domain, and each
+Sync sent two-step must get its own Follow_Up. For example, port 5 holds two
+Syncs of other domains in its slots while its MAC stalls. The Follow_Up of
+Sync A (domain 0) is pending when that of Sync B arrives. B's request is
+handed back, and a Follow_Up for port 7 and a Sync for port 8 are taken in the
+meantime. Once the MAC takes a frame, A's Follow_Up is picked first on the port
+(see Scheduling), B's request is taken at its next offer, and the port sends
+A's Follow_Up and then B's. The ``msg_fup_wait`` unit test runs this example,
+and ``msg_refusals`` takes the port down while such a request is handed back.
 
-The wait ends once the port has a free slot, the pending Follow_Up's record
-is free (the Follow_Up before it on that port and domain has had its report
-and completion) and its frame is built. A request for a port that is down is
-still refused at once with ``RSN_LINK_DOWN``, so a link down also ends the
-wait. Note that nothing else bounds it. A MAC that stops taking frames on a
-port that stays up holds every later Sync and Follow_Up request of
-``wc_sync``, for all ports and domains, until it resumes or the port goes
-down. A withdrawal at the Sync receipt timeout waits behind it as well, so a
-pending Sync on another stalled port can still leave after that timeout.
+The hand-backs end once the port has a free slot, the pending Follow_Up's
+record is free (the Follow_Up before it on that port and domain has had its
+report and completion) and its frame is built. A request for a port that is
+down is refused at once with ``RSN_LINK_DOWN``. Because the request never holds
+``sync_tx``, a MAC that stops taking frames on one port no longer stops the
+channel, and the Syncs, withdrawals and Follow_Ups of the other ports are still
+taken. This also keeps the report path moving. In ``msg_fup_report_wait``
+port 5's Follow_Up F0 has its report back late, F1 waits for F0's record and
+F2 is handed back. Meanwhile Syncs on ports 0 to 3 report, and their Follow_Ups
+take the channel between F2's offers. That frees the job slots in which
+``wc_sync`` takes Sync reports, so the report register drains, F0's report is
+taken and F2 follows. Had F2 held the channel, no job slot would have come
+free and F0's report would never have been taken.
 
 A Sync request also withdraws the pending Syncs of its domain on ports outside
 its mask, counted as ``RSN_REPLACED``. We do this because the Sync ref_id is

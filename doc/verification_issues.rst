@@ -49,14 +49,6 @@ Runs not made
 Open items that are not test failures
 -------------------------------------
 
-- A Follow_Up request whose port and domain still has a Follow_Up pending
-  waits for it, and with it every request of ``wc_sync`` waits (transmit
-  specification, Replacement and withdrawal). The wait ends when that port
-  builds the pending Follow_Up or goes down, so a MAC that stops taking
-  frames on one port holds the Sync relay of every port. A Sync withdrawal at
-  a receipt timeout waits too, so in that case a pending Sync of a stalled
-  port can still leave after its receipt timeout. Not seen in any run, found
-  by reading.
 - A domain keeps the relays of one previous Sync. A report that returns
   after the Sync after the next has been taken gets no Follow_Up, and a
   previous-relay Follow_Up built after the next Sync has paired carries that
