@@ -26,6 +26,8 @@ module wc_sync_context
     input logic            [ND-1:0]            domain_advance,
     input logic            [ND-1:0]            prev_valid,
     input logic            [ND-1:0]            prev_wait,
+    input logic            [  15:0]            held_sequence [ND],
+    input logic            [  15:0]            prev_sequence [ND],
     input logic                                users,
     input logic                                fup_active,
 
@@ -118,6 +120,15 @@ module wc_sync_context
 
   assign anchor_load   = loader == LD_DRAIN && !users && !loader_pair && origin[loader_domain];
   assign loader_anchor = anchor[loader_domain];
+
+  // The ref_id of an origination is the held sequenceId of its domain, or the
+  // previous one once the next origination has been taken. We copy it at the
+  // load, because the jobs offer their requests from the loaded context and
+  // the sequencer may move both sequenceIds while a request waits.
+  logic [15:0] loader_sequence;
+
+  assign loader_sequence = loader_gen == gen[loader_domain] ? held_sequence[loader_domain] :
+      prev_sequence[loader_domain];
 
   // Context reads: the ingress word and the terms word of the relay's bank
   always_comb begin
@@ -270,6 +281,7 @@ module wc_sync_context
       context_rate <= loader_anchor.rate;
       context_origin <= {loader_anchor.domain_time.sec, 2'b00, loader_anchor.domain_time.ns};
       context_base <= 64'(loader_anchor.domain_time.frac);
+      context_sequence <= loader_sequence;
     end
     if (pair_load) begin
       context_sequence <= pair_sequence;

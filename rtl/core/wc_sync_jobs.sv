@@ -29,8 +29,6 @@ module wc_sync_jobs
     input  wc_sync_pd_state_e                             pd_state           [  NP][ND],
     input  wc_sync_state_e                                sync_state         [  ND],
     input  logic                                          ingress_ok         [  ND],
-    input  logic               [         15:0]            held_sequence      [  ND],
-    input  logic               [         15:0]            prev_sequence      [  ND],
     input  logic               [       ND-1:0][GEN_W-1:0] gen,
     output logic                                          free_found,
     output logic               [    JOB_W-1:0]            free_job,
@@ -439,7 +437,6 @@ module wc_sync_jobs
   wc_tx_body_onestep_t                   tx_slot;
   logic                [  MAX_PORTS-1:0] tx_slot_mask;
   logic                [   DOMAIN_W-1:0] tx_domain;
-  logic                                  tx_previous;
 
   always_comb begin
     tx_valid  = 1'b0;
@@ -466,7 +463,6 @@ module wc_sync_jobs
     tx_time = job_tx_time[0];
     tx_slot = job_tx_slot[0];
     tx_slot_mask = job_tx_mask[0];
-    tx_previous = job_previous[0];
     fup_body.correction = job_tx_correction[0];
     fup_body.sequence_id = job_tx_sequence[0];
     for (int j = 1; j < JOBS; j++) begin
@@ -478,7 +474,6 @@ module wc_sync_jobs
         tx_time = job_tx_time[j];
         tx_slot = job_tx_slot[j];
         tx_slot_mask = job_tx_mask[j];
-        tx_previous = job_previous[j];
         fup_body.correction = job_tx_correction[j];
         fup_body.sequence_id = job_tx_sequence[j];
       end
@@ -497,21 +492,20 @@ module wc_sync_jobs
       tx.port_mask = MAX_PORTS'(1) << tx_port;
       tx.domain = tx_domain;
       tx.kind = TXK_FOLLOW_UP;
+
+      // The loaded context does not change while a job that offers a request
+      // uses it, so the ref_id comes from there and not from the domain state
       tx.ref_id = context_sequence;
 
       // Originated Follow_Up: the domain time at egress, and the domain clock's
       // rate over LocalClock, which the loaded context holds as its rate
-      if (tx_origin) begin
-        fup_body.origin = tx_time;
-        tx.ref_id = tx_previous ? prev_sequence[tx_domain] : held_sequence[tx_domain];
-      end
+      if (tx_origin) fup_body.origin = tx_time;
       tx.body = TX_BODY_W'(fup_body);
 
       // One-step Sync of every port that waits for the prepare
       if (tx_one_step) begin
         tx.port_mask = tx_slot_mask;
         tx.kind = TXK_SYNC;
-        tx.ref_id = held_sequence[tx_domain];
         tx.body = TX_BODY_W'(tx_slot);
       end
     end

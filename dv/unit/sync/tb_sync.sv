@@ -2944,9 +2944,17 @@ module tb_sync;
   bit prev_clear_seen = 1'b0;
   logic [15:0] prev_clear_ref;
 
+  // The offered request comes from a job of the previous relay
+  function automatic bit tx_from_previous();
+    for (int j = 0; j < 3; j++) begin
+      if (dut.jobs.tx_job == j && dut.jobs.job_previous[j]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && prev_clear_armed && tx_valid && !tx_ready && tx.kind == TXK_FOLLOW_UP &&
-        tx.domain == '0 && dut.jobs.tx_previous && dut.control.action == wc_sync_pkg::ACT_CLEAR &&
+        tx.domain == '0 && tx_from_previous() && dut.control.action == wc_sync_pkg::ACT_CLEAR &&
         dut.control.action_domain == '0) begin
       prev_clear_seen = 1'b1;
     end
@@ -2981,7 +2989,7 @@ module tb_sync;
     for (int i = 0; i < 3000 && !offered; i++) begin
       @(posedge clk);
       if (tx_valid && tx.kind == TXK_FOLLOW_UP && tx.domain == '0 &&
-          tx.port_mask[late] && dut.jobs.tx_previous) begin
+          tx.port_mask[late] && tx_from_previous()) begin
         offered = 1'b1;
       end
     end
