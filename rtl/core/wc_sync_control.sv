@@ -356,6 +356,11 @@ module wc_sync_control
   // two-bit generation alone would wrap after four clearings and let a job that
   // stalled that long write a record again. Of a relay that becomes the
   // previous one only the jobs that hold a port's relay go on.
+  //
+  // A job that holds a port's relay also goes stale when the port stops being
+  // an eligible master or, while the relay is current, its record leaves busy.
+  // The flag keeps that loss once the relay becomes the previous one, where
+  // the port's record belongs to the next relay and no longer shows it.
   function automatic logic relay_lives(input logic [DOMAIN_W-1:0] domain,
                                        input logic [GEN_W-1:0] relay_gen);
     logic [GEN_W-1:0] gen_next;
@@ -378,7 +383,8 @@ module wc_sync_control
         end else if (!relay_lives(
                 job_domain[j], job_gen[j]
             ) || (domain_shift[job_domain[j]] && !job_holds_relay[j]) ||
-                (job_previous[j] && !eligible_mask[job_domain[j]][job_port[j]])) begin
+                (job_holds_relay[j] && !eligible_mask[job_domain[j]][job_port[j]]) ||
+                (job_holds_relay[j] && !job_previous[j] && !job_record_busy[j])) begin
           job_stale[j] <= 1'b1;
         end
       end
