@@ -303,3 +303,18 @@ review of its own.
      - medium
      - The request waits until the pending Follow_Up has been built.
      - ``msg_fup_wait``
+   * - DR-25
+     - An originated Follow_Up of the previous relay, held by ``tx_ready``
+       across a grandmaster change, switched to the ``ref_id`` of the next
+       origination while it was offered.
+     - medium
+     - The loader copies the origination's ``ref_id`` into the loaded context,
+       and every job request takes its ``ref_id`` from there.
+     - ``sync_origin_prev_clear``
+   * - DR-26
+     - A port that went down and up while its port job waited got a Follow_Up
+       once the next Sync made that job's relay the previous one.
+     - medium
+     - A port job goes stale when its port stops being an eligible master or
+       its current record leaves *busy*.
+     - ``sync_prev_port_flap``

@@ -265,7 +265,10 @@ Requests that meet
        originated one), and the message engine reads it again when it starts
        the port's slot load, where a clear bit sends the port two-step at once.
        A loaded frame leaves one-step whatever the bit holds later. Port p gets
-       a Follow_Up exactly for each Sync whose frame left with twoStepFlag set.
+       no Follow_Up for a Sync whose frame left one-step, and one Follow_Up for
+       each Sync whose frame left with twoStepFlag set, unless the relay of
+       that Sync ended first (the cases are listed in the sync relay
+       specification, Syncs without a Follow_Up).
    * - ``LCLK_SNAP`` write and a read of ``LCLK_SEC_*`` in one cycle
      - The read returns the previous snapshot.
    * - Two increments of one counter in flight

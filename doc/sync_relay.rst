@@ -504,7 +504,10 @@ loader takes the domain. For a domain without a slave port the loader reads
 no context words. In the cycle the jobs of the old context have drained, it
 copies ``anchor[d]`` into the loaded context: ``Al`` into the ingress
 register, ``Ar`` into the rate register, and ``Ad`` into the origin register
-with its fraction in the base register. All three come from one cycle, so
+with its fraction in the base register. In the same cycle it copies the
+ref_id of the origination it loads into the sequenceId register, which is the
+domain's held sequenceId for the current relay and its previous one for the
+previous relay. All three anchor fields come from one cycle, so
 they always describe one line, even when ``wc_vclk`` moves the anchor while
 the Follow_Ups are computed. With the names of the domain clocks
 specification, the job then computes
@@ -534,7 +537,9 @@ preciseOriginTimestamp and 0.28125 ns (18432) as correctionField.
 Origination stops at once when ``gm_self[d]`` falls. The latched tick is
 dropped, and a port job that has not yet offered its Follow_Up ends without
 one. A Follow_Up request that is already offered is held until taken, as the
-transmit channel requires. ``gm_self`` falls when a slave port appears, so
+transmit channel requires. Its ``ref_id`` comes from the loaded context, so
+the clearing, and any Sync or origination that follows while the request
+waits, leave it unchanged. ``gm_self`` falls when a slave port appears, so
 the sequencer then clears the domain as for any slave-port change and
 withdraws the pending Syncs of the master ports (``cancel`` = 1). Reports of
 the last originated Sync that come later find idle records and are ignored.
@@ -723,7 +728,8 @@ Lower domains come first within each kind.
        when the slave port changed.
    * - a port stops being an eligible master (link down, not asCapable, other role)
      - Only that port's record in each domain is cleared. Its pending Follow_Up
-       is not sent, and the other master ports are not affected.
+       is not sent, even when the port is eligible again before its port job
+       would have requested it, and the other master ports are not affected.
 
 A timer start or stop from the sequencer waits in the timer queue until
 ``wc_msg`` takes it, and a timer event of the old deadline can come in that
@@ -740,9 +746,14 @@ or stop that replaces it.
 A relay ends when it is cleared, and the previous relay also ends when a new
 one follows. Reports and jobs of an ended relay are then stale. Each job has a
 stale flag, set when the relay of its generation ends after the job started,
-or, for a job of the previous relay, when its port stops being an eligible
-master, and a stale job is dropped at its next check of the flag and its
-record state.
+when its port stops being an eligible master, or, while its relay is current,
+when its port's record is no longer *busy*. A stale job is dropped at its next
+check of the flag and its record state. The flag keeps a port's loss for a job
+whose relay then becomes the previous one, because the port's record belongs
+to the new relay from then on. For example, Sync B's port job for port 2
+waits for the ALU when port 2 goes down for four cycles, which clears the
+record. Sync C is then taken and B becomes the previous relay, but the job is
+already stale, so port 2 gets no Follow_Up for B.
 
 A stale job also raises no new context write. An ingress or port job that
 waits for the context port when its domain is cleared leaves without writing,
@@ -822,15 +833,38 @@ port, or a report of a Sync older than the previous relay, makes no Follow_Up.
 A record leaves *busy* for idle when its Follow_Up request is taken, which is
 the only way a Follow_Up is sent.
 
+Syncs without a Follow_Up
+-------------------------
+
+A port gets a Follow_Up for a Sync whose frame left with twoStepFlag set only
+while the relay of that Sync lives. It gets none when one of these ends the
+relay before the port's Follow_Up request is raised:
+
+- a Sync receipt timeout or a slave-port or grandmaster change, which clear
+  the domain, or, for an originated Sync, ``gm_self`` falling;
+- the Follow_Up timeout of the Sync, or a newer Sync that replaces it while
+  it is held;
+- for a paired Sync, the Sync after the next one, or a newer Sync that
+  replaces the next one while that is held (for example, upstream loses C's
+  Follow_Up and D replaces C, so a late two-step report of B gets no
+  Follow_Up);
+- the port stops being an eligible master, even for a few cycles;
+- the TDIFF or TSUM of the port's Follow_Up overflows.
+
+A request that was raised before the relay ended is still sent (see Limits).
+
 Meeting requests
 ----------------
 
 Transmit requests of all domains leave in this order: queued Sync requests and
 withdrawals first, in the order of their events (a two-entry queue), then
 Follow_Ups of the job slots, lowest slot first. A request is held until
-``tx_ready`` and nothing is dropped. When the queue is full, the sequencer
-stops taking messages and events until it drains. Timer events and
-``gm_change`` pulses are latched per domain while the sequencer waits.
+``tx_ready`` and nothing is dropped. The ``ref_id`` of a job's request, and
+the upstream fields of a relayed Follow_Up, come from the loaded context,
+which the loader does not change while a job offers a request. When the queue
+is full, the sequencer stops taking messages and events until it drains. Timer
+events and ``gm_change`` pulses are latched per domain while the sequencer
+waits.
 
 Counter events wait in a two-entry queue and timer starts and stops in a
 four-entry queue. A sequencer step is taken only when the queues have room for all that
@@ -1073,6 +1107,16 @@ slots and cycles named. Each test fails if its case was not reached.
    * - ``sync_reload_clear``
      - a reload of a previous relay for a late report, whose last word returns
        in the cycle where the Sync after the next is taken
+   * - ``sync_prev_port_flap``
+     - a port job of Sync B held in the ALU queue while its port goes down for
+       four cycles and comes back, then Sync C taken while the job still
+       waits. The port must get no Follow_Up for B, and the test fails unless
+       the job was waiting when C was taken
+   * - ``sync_origin_prev_clear``
+     - an originated Follow_Up of the previous relay held by ``tx_ready`` while
+       ``gm_self`` falls and a slave port clears the domain. The request must
+       stay unchanged with its own ``ref_id``, and the test fails unless the
+       clearing came while it was offered
    * - ``sync_origin``
      - two grandmaster domains at different intervals beside a relaying
        domain, 1 to 9 master ports, anchors moved every 40 to 400 cycles with
