@@ -147,6 +147,13 @@ in the Follow_Up chain only once it offers. ``l_context`` ties a relay job,
 from its record read to its request, to a loaded context of its own domain
 that holds the upstream sequenceId of its relay.
 
+A stale record write that is still on the context port finds no stamped
+record of its port. The loaded context of its domain's current relay is not
+ready at the same time, unless the job belongs to that relay and went stale
+because it lost its port or record. Then the record is idle and no other job
+of the same generation holds the port, because every new report or record
+job of that port needs a new relay first.
+
 .. list-table::
    :header-rows: 1
 

@@ -682,19 +682,34 @@ module fv_sync
       if (reading[j] && held_sequence[watch_domain] != watch_ref) ctx_own[1] = 1'b0;
       // c) a stale record write is on the port and no record of it is stamped.
       // A job of the previous relay waits in the record write state without
-      // raising its write, and leaves once it is stale.
+      // raising its write, and leaves once it is stale. A job of the current
+      // relay that lost its port or record is stale with its relay still
+      // current, and the context of that relay may then be ready.
       stale_write = job_stale[j] && job_state[j] == JS_RECORD_WRITE && ctx_locked &&
           ctx_locked_source == 3'(j + 2);
       if (stale_write && pd_state[job_port[j]][job_domain[j]] == PD_STAMPED) ctx_own[2] = 1'b0;
       if (stale_write && context_ready && context_domain == job_domain[j] &&
-          context_gen == gen[context_domain]) ctx_own[2] = 1'b0;
+          context_gen == gen[context_domain] && job_gen[j] != gen[job_domain[j]])
+        ctx_own[2] = 1'b0;
       for (int k = 0; k < JOBS; k++) begin
         if (k != j && stale_write && !job_stale[k] && !previous[k] &&
             job_port[k] == job_port[j] && job_domain[k] == job_domain[j] &&
             (job_kind[k] == 2'(JOB_PORT) || job_kind[k] == 2'(JOB_RECORD)) &&
             job_state[k] >= JS_RECORD_READ && job_state[k] <= JS_TX)
           ctx_own[2] = 1'b0;
+        // A stale write of the current generation under a ready context comes
+        // from a job that lost its port, so no other job holds that port
+        if (k != j && stale_write && !job_stale[k] && job_state[k] != JS_IDLE &&
+            job_port[k] == job_port[j] && job_domain[k] == job_domain[j] &&
+            job_gen[k] == job_gen[j] && job_gen[j] == gen[job_domain[j]] &&
+            (job_kind[k] == 2'(JOB_PORT) || job_kind[k] == 2'(JOB_RECORD)) &&
+            context_ready && context_domain == job_domain[j] && context_gen == job_gen[j])
+          ctx_own[2] = 1'b0;
       end
+      if (stale_write && job_gen[j] == gen[job_domain[j]] && context_ready &&
+          context_domain == job_domain[j] && context_gen == job_gen[j] &&
+          pd_state[job_port[j]][job_domain[j]] != PD_IDLE)
+        ctx_own[2] = 1'b0;
     end
     if (stored && held_sequence[watch_domain] != watch_ref) ctx_own[1] = 1'b0;
     // d) a ready context of the current generation holds the held Sync
