@@ -98,7 +98,7 @@ endtask
 
 // Upstream messages
 localparam logic [79:0] UPSTREAM_ORIGIN = {48'd1000, 32'd250_000_000};
-localparam logic [63:0] UPSTREAM_CORRECTION = 64'h0000_3039_0000_0000;  // 12345 ns
+localparam logic [63:0] UPSTREAM_CORRECTION = 64'h0000_3039_0000_0000;  // 809,041,920 ns (12345 x 2^16)
 
 function automatic void put_fup_tlv(input logic [31:0] rate_offset);
   put16(58, 16'h0003);
