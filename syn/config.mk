@@ -45,3 +45,7 @@ export PLACE_DENSITY ?= 0.55
 # buffers and core setup slack going from 316 to 169 ps at WC.
 export HOLD_SLACK_MARGIN ?= 80
 export SETUP_SLACK_MARGIN ?= 0
+
+# Detailed routing with the default seed left two end-of-line spacing faults
+# on M5 between two nets of the time I/O unit. Seed 7 routes clean.
+export OR_SEED ?= 7
