@@ -224,8 +224,9 @@ Findings of verification at the ports
 
 These faults were found by verification at the ports of ``wc_gptp``, after
 layout, not by a review of the plan. The relay of two consecutive Syncs
-(DR-17) changed the architecture of ``wc_sync``, and that change has not had a
-review of its own.
+(DR-17) changed the architecture of ``wc_sync``. A review of that change and
+of the transmit request changes (DR-18, DR-19, DR-24) found DR-25 to DR-27 and
+the role return of DR-19.
 
 .. list-table::
    :header-rows: 1
@@ -264,7 +265,7 @@ review of its own.
        gets no Follow_Up.
      - medium
      - A Sync request waits while a Sync of its domain is in the builder.
-     - ``msg_sync_overlap``, ``sys_relay_close``
+     - ``msg_sync_overlap``, ``sys_relay_close``, ``sys_relay_stress``
    * - DR-19
      - A grandmaster change with a Sync pending on a port that leaves the
        master role, or picked in the cycle of its withdrawal, sends a Sync
@@ -275,14 +276,17 @@ review of its own.
        is counted, and no Sync of a domain is picked while a request of that
        domain is held.
      - ``msg_onestep_leave``, ``msg_onestep_cancel_pick``, ``msg_role_return``,
-       ``msg_role_blip``, ``msg_role_pair``, ``sys_gm_change``
+       ``msg_role_blip``, ``msg_role_pair``, ``sys_gm_change``,
+       ``sys_onestep_roles``
    * - DR-20
      - An Announce right after a slave-port change leaves with the new
        grandmaster's vector and no path-trace TLV.
      - medium
      - The path counts as waiting from the slave event until the streamer's
-       view has taken it, and a last check drops the request.
-     - ``bmca_path_change``, ``sys_path_wait``
+       view has taken it, a last check drops the request, and ``wc_msg`` hands
+       back an Announce request of a waiting domain that it has not picked.
+     - ``bmca_path_change``, ``bmca_hold``, ``msg_bmca_hold``,
+       ``sys_path_wait``, ``sys_path_stress``
    * - DR-21
      - The previous Sync's receipt timeout withdraws the next Sync.
      - high
@@ -305,6 +309,16 @@ review of its own.
      - medium
      - The request is handed back until the pending Follow_Up has been built.
      - ``msg_fup_wait``
+   * - DR-27
+     - A Follow_Up request held on ``sync_tx`` while the Follow_Up before it
+       waited for its record kept ``wc_sync`` from taking the report that
+       record needed, so no request of ``wc_sync`` was taken again while the
+       port stayed up.
+     - high
+     - ``wc_msg`` hands such a request back (``sync_tx_retry``), and the
+       transmit channel of ``wc_sync`` offers the other jobs before that one
+       again.
+     - ``msg_fup_report_wait``, ``sync_fup_hand_back``, ``sys_relay_stress``
    * - DR-25
      - An originated Follow_Up of the previous relay, held by ``tx_ready``
        across a grandmaster change, switched to the ``ref_id`` of the next

@@ -27,24 +27,24 @@ the new ``dispatch_hold`` (21 runs) took 12.
 Runs not made
 -------------
 
-- ``make test-net`` (17 runs), ``net_servo_all`` of ``make test-net-short``
-  and ``make test-time`` passed on the design before the offer hold of the
-  peer delay unit (network page, Long forms), and were not run again on the
-  final design. The offer hold changes only when the receive dispatch may
-  withdraw a Pdelay_Resp or Pdelay_Resp_Follow_Up offer.
-- The other runs of ``make test-net-short`` and all of ``make test-long``
-  were run again on the final design, with the testbench from before the
-  shared AXI4-Lite master (verification page, Long forms, and the network
-  page).
-- With the shared AXI4-Lite master, whose register accesses wait up to two
-  cycles at random on every channel and are cut short by a core reset, the
-  chain and network testbenches have run only CI's suites (``chain_suite``,
-  ``onestep_suite``, ``net_servo``), which passed.
+The fixes of the faults found at the ports (design review page) were made in
+two steps. The first step held DR-15 to DR-24 with the Follow_Up wait of
+DR-24. The second added the Announce hand-back of DR-20, the leave mark of
+DR-19, the Follow_Up hand-back of DR-27 and DR-25 and DR-26.
 
-- None of ``make test-long``, ``make test-net``, ``make test-net-short`` and
-  ``make test-time`` was run on the design with the two relays per domain,
-  the reset link of the port halves and the other fixes of that change. The
-  chain and one-step suites of CI were run on it and passed.
+- ``make test-time`` passed on the first step (``net_time_error``, the fourth
+  instance within 8.68 ns at its trigger pins, 2,491 CPU seconds).
+- ``make test-net-short`` passed on the first step with the Announce
+  hand-back, 19 of 19 runs and cases (4,240 CPU seconds).
+- ``make test-long`` was started on the first step and stopped for CPU after
+  6 of its 57 runs, all of which passed (``e2e_long`` seeds 1, 2 and 4,
+  ``e2e_randinit_long``, ``latency_long``, ``fup_corner_long``). Its last full
+  pass, 57 of 57, was on the design before the fixes.
+- ``make test-net`` (17 runs) last passed on the design before the offer hold
+  of the peer delay unit.
+- None of these four targets was run on the second step. CI's chain,
+  one-step and network suites and the netlist chain test of ``make pnr`` ran
+  on it.
 
 Open items that are not test failures
 -------------------------------------
@@ -55,8 +55,40 @@ Open items that are not test failures
   Sync's Follow_Up TLV fields (sync relay specification, Limits). A Sync that
   follows a paired one waits with ``rx_ready`` low until the paired Sync's
   terms are written. That wait has not been measured.
-- The two-relay change of ``wc_sync`` had no design review of its own
-  (design review page, Findings of verification at the ports).
+- A job whose Follow_Up ``wc_msg`` hands back keeps the loaded context while
+  it waits. If two previous-relay port jobs fill the other two job slots while
+  they wait for the context, a routed Sync report could again hold the one
+  report register of ``wc_msg`` until the domain is cleared, at the latest by
+  the Sync receipt timeout. Found by reading, not tested.
+- ``wc_sync`` drops a port's records in the cycle asCapable falls, and the
+  role register follows a cycle later, so a Sync picked in that cycle gets no
+  Follow_Up, like a frame picked just before a role change.
+- A port job that becomes a job of the previous relay while its record write
+  is raised drops the write request. The write still completes, because the
+  context arbiter keeps a raised request of the port.
+- The Sync pairing proof (``fv_sync``) ties ``gm_self`` low, holds the
+  register image at zero and ties ``tx_retry`` low, so origination, one-step
+  and the Follow_Up hand-back are outside it. It has no property that every
+  two-step Sync gets its Follow_Up, none that a port whose record was cleared
+  gets none, and none that a request stays unchanged until ``tx_ready``. A
+  property of the last kind was tried and was undecided by induction, so it
+  was left out, and the simulation assertion in ``wc_sync_jobs`` checks it.
+  The guard proof (``msg_guard``) takes the guard word as free input, so the
+  move of the current entry to the previous one is not proved.
+- ``sys_relay_stress`` judges a round by what was received when the slave
+  port's receive FIFO overflows (receive specification, Drain). On a draft of
+  the test, before the Follow_Up hand-back, one round overflowed behind two
+  1518-byte frames on 1 Gb/s master ports, and its last Sync got no Follow_Up
+  on any port. It was not traced, and it has not been seen on the listed seeds
+  or four more.
+- The specification gives no bound from a slave-port change to the wire for
+  an Announce of the old grandmaster that was picked before it.
+  ``sys_path_stress`` bounds the output stream at 0.96 us from the change and
+  saw old-vector Announces start on the wire up to 8.8 us after it, behind
+  the frames in the testbench's MAC.
+- ``sys_onestep_roles`` checks one-step corrections against a model with
+  400 ns of slack and GMII port pairs against each other within 31 ns. The
+  1 ns check of the one-step correction is made by ``onestep_suite``.
 - An Announce that ``wc_msg`` picked before a slave-port change is built with
   the old grandmaster's vector and path and leaves after the change, because a
   picked frame is never withdrawn. After a slave-port change a domain sends no
@@ -66,9 +98,14 @@ Open items that are not test failures
   its arm step can still let one edge of the old schedule out, if that edge
   falls due before the recompute that the write queued. The time I/O
   specification allows it. ``tio_setting_sweep`` leaves no room for it.
-- A one-step frame picked before its Sync's withdrawal reaches ``wc_msg``, and
-  which then falls back in the shim, gets no Follow_Up, because ``wc_sync``
-  has dropped the record.
+- A one-step Sync picked while its port is master gets no Follow_Up if
+  ``wc_sync`` drops the port's record before its report (a receipt timeout, a
+  slave-port or grandmaster change, ``gm_self`` falling, the domain disabled or
+  the port no longer an eligible master) and the shim then falls back (the
+  slot landed after the stamp, is still catching up, the stamp is before the
+  reference count, or a shim reset dropped the slot). Keeping such a port in
+  the previous relay at a clearing would give it its Follow_Up. Found by
+  reading.
 - The pending count of one-step fallbacks (15 per port) covers the nine that a
   10 Gb/s port can pass during a counter clear. Fallbacks at the line rate on
   every port for a long time, with every other counter source busy, could
