@@ -137,11 +137,13 @@ Open items that are not test failures
   on an earlier model, it failed on a Pdelay follow-up lost at its cut, which
   looks like the testbench's 1 us exclusion margin and is not traced.
 - With every module keeping its ports for the unit proofs, ``wc_msg`` has
-  2,069 flip-flops against its allocation of 2,000 and ``wc_sync`` 1,311
+  2,109 flip-flops against its allocation of 2,000 and ``wc_sync`` 1,313
   against 1,200 (``make synth``). ``wc_sync`` grew by 107 with the previous
   relay of each domain (a sent bit per port and domain, and the upstream
-  sequenceId of the previous Sync per domain). It has not been restructured
-  to its allocation. The whole design stays under 25,000.
+  sequenceId of the previous Sync per domain) and by 2 with the transmit
+  turn, and ``wc_msg`` by 40 with the leave mark of each port and domain.
+  Neither has been restructured to its allocation. The whole design stays
+  under 25,000.
 - The receive dispatch may withdraw an offer and make it again later. Two
   effects of that are specified and not tested. A one-step Sync is queued
   for relay at its first look, before it is taken, so if its port goes down

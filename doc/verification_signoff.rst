@@ -37,7 +37,10 @@ reason in the SDC, and the crossings keep their one-period limits with no
 hold check. The RAM macros are shifted so that their pins sit between two M5
 tracks and no power stripe runs along a pin edge, which removed the router
 faults at the register-file pins of earlier layouts, and hold is repaired
-with an 80 ps margin. The flow took about 20 minutes on three threads.
+with an 80 ps margin. Detailed routing runs with seed 7 (``OR_SEED`` in
+``syn/config.mk``), because the default seed left two end-of-line spacing
+faults on M5 on an earlier netlist. The flow took about 6 minutes on four
+threads.
 
 Netlist chain test
 ------------------
@@ -99,9 +102,9 @@ The same test with both instances as RTL is ``gate_chain_rtl`` of
        of wall time at 64% of one core on a loaded machine. An earlier run of
        the same script call took 1,388 CPU seconds and 25 minutes at 92%, with
        the same results
-   * - run on the netlist of ``make pnr``, 180,001 cells with every
+   * - run on the netlist of ``make pnr``, 180,289 cells with every
        module's ports kept (seed 1)
-     - passed, 200 checks. 1,012 CPU seconds and 25 minutes of wall time
+     - passed, 200 checks. 574 CPU seconds and 7 minutes of wall time
        on a loaded machine. Before the job slots of ``wc_sync_job`` reset
        their control fields, B's ``m_axis`` outputs went unknown at 486.4 us
        on such a netlist, because an unreset field of a job slot that was
@@ -196,9 +199,9 @@ inverted gate:
 Results
 ~~~~~~~
 
-From one run of ``make pnr`` on the final design (with the offer hold of the
-peer delay unit), from an empty build folder, with three threads for
-synthesis, layout and proofs on a shared machine:
+From one run of ``make pnr`` on the final design (with the fixes found at
+the ports, design review page), from an empty build folder, with four threads
+for layout on a shared machine:
 
 .. list-table::
    :header-rows: 1
@@ -207,52 +210,52 @@ synthesis, layout and proofs on a shared machine:
      - Result
      - Wall time
    * - synthesis
-     - 180,001 cells, 22,480 flip-flops, estimated area 31,199.7. The core
-       clock is missed by the estimate by 10.9 ps, on a path from the receive
-       dispatch's message register to ``pd_state`` in ``wc_sync_domains``,
-       and by 5.2 ps on a path inside ``wc_alu`` (known issues page)
-     - 2 minutes
+     - 180,289 cells, 22,723 flip-flops, estimated area 31,350.2. The core
+       clock is met by the estimate with 16 ps, on a path from
+       ``lclk_load_valid`` in the register file to ``next_wrapped`` in
+       ``wc_lclk``
+     - 1 minute
    * - layout
-     - every net routed, no router DRC violation, no wiring fault; 245,383
-       standard cells and 12 RAM macros, cell area 26,118 um2 in a die of
-       80,208 um2
-     - 10 minutes
+     - every net routed, no router DRC violation, no wiring fault; 247,557
+       standard cells and 12 RAM macros, cell area 26,570 um2 in a die of
+       80,640 um2
+     - 6 minutes
    * - setup and hold, WC and BC
      - no negative slack on any of the 21 clocks (table below), core setup
-       233.1 ps at WC
+       208.5 ps at WC
      - with the layout
    * - routed netlist against the synthesized netlist
      - equivalent
-     - 19 s
+     - 5 s
    * - RTL against the synthesized netlist, 13 proofs
-     - every unit equivalent: ``wc_alu`` 11 s, ``wc_bmca`` 40 s, ``wc_csr``
-       12 s, ``wc_lclk`` 5 s, ``wc_msg`` 55 s, ``wc_pdelay`` 25 s,
-       ``wc_port_rx`` 34 s, ``wc_port_tx`` 26 s, ``wc_rx_dispatch`` apart
-       119 s, ``wc_servo`` 8 s, ``wc_sync`` 32 s, ``wc_tio`` 18 s,
-       ``wc_vclk`` 16 s
-     - 7 minutes
+     - every unit equivalent: ``wc_alu`` 7 s, ``wc_bmca`` 18 s, ``wc_csr``
+       10 s, ``wc_lclk`` 4 s, ``wc_msg`` 33 s, ``wc_pdelay`` 17 s,
+       ``wc_port_rx`` 32 s, ``wc_port_tx`` 22 s, ``wc_rx_dispatch`` apart
+       48 s, ``wc_servo`` 9 s, ``wc_sync`` 31 s, ``wc_tio`` 13 s,
+       ``wc_vclk`` 6 s
+     - 4 minutes
    * - netlist from unknown state (``tb_gate_reset``)
      - every control and data output known in each of 2,000 core cycles
        after reset
-     - 14 s (15 CPU seconds)
+     - 6 s (12 CPU seconds)
    * - chain test with instance B as the netlist (``gate_chain``)
-     - passed, 200 checks: asCapable of every port of A and B at 273.8 us,
+     - passed, 200 checks: asCapable of every port of A and B at 273.7 us,
        144 relayed corrections checked (88 Follow_Ups and 56 one-step Syncs,
        two-step and one-step at 1G and 10G), none beyond the model's range,
-       B's hop within 2.58 ns, 436 frames decoded by tshark, no unknown bit
+       B's hop within 2.43 ns, 436 frames decoded by tshark, no unknown bit
        on a checked output
-     - 25 minutes (1,012 CPU seconds)
+     - 7 minutes (574 CPU seconds)
    * - whole run
      - passed
-     - 44 minutes
+     - 18 minutes
 
-The run before it, on the design before the offer hold, passed every step in
-47 minutes. Its synthesis met the core clock by the estimate with 70 ps, its
-layout had 246,545 standard cells and core setup slack 133.5 ps at WC, and its
-chain test took 1,182 CPU seconds. A run before that, on the design before the
-fix of the peer delay responder (a Pdelay_Req answered twice when its offer
-was withdrawn), passed every step as well (core setup slack 126.8 ps at WC,
-chain test 1,243 CPU seconds, 45 minutes in all).
+A run on the first step of those fixes (before the Announce and Follow_Up
+hand-backs, the leave mark and DR-25 and DR-26) passed every step with seed 7
+as well: 22,681 flip-flops, met by the estimate with 96 ps, 244,870 standard
+cells, core setup slack 122.7 ps at WC and 0 DRC violations. With the default
+seed its layout had two end-of-line spacing faults on M5 between two nets of
+``wc_tio`` and failed sign-off. The run on the design before the fixes passed
+every step in 44 minutes (core setup slack 233.1 ps at WC).
 
 Worst slack in picoseconds by clock group, at the slow (WC) and fast (BC)
 corners:
@@ -266,27 +269,27 @@ corners:
      - Setup BC
      - Hold BC
    * - ``clk`` (2.222 ns)
-     - 233.1
-     - 142.9
-     - 805.2
-     - 68.6
+     - 208.5
+     - 140.6
+     - 769.8
+     - 60.9
    * - ``gmii_rx_clk_0`` to ``_7`` (8 ns)
-     - 1,719.4
-     - 146.4
-     - 1,983.3
-     - 75.2
+     - 1,683.9
+     - 164.3
+     - 1,974.0
+     - 78.2
    * - ``gmii_tx_clk_0`` to ``_7`` (8 ns)
-     - 1,606.9
+     - 1,806.9
      - 159.6
-     - 1,930.2
-     - 76.8
+     - 2,032.6
+     - 69.8
    * - ``xgmii_rx_clk_0``, ``_1`` (6.4 ns)
-     - 1,723.7
-     - 151.7
-     - 2,008.1
-     - 70.3
+     - 1,683.4
+     - 161.9
+     - 2,046.9
+     - 77.6
    * - ``xgmii_tx_clk_0``, ``_1`` (6.4 ns)
-     - 1,534.2
-     - 165.0
-     - 2,065.6
-     - 71.9
+     - 1,446.7
+     - 161.6
+     - 2,028.2
+     - 66.7
