@@ -253,11 +253,14 @@ Open items that are not test failures
 - As grandmaster, every master port of a domain sends its Syncs at the
   interval of the lowest eligible port's timer, not at each port's own
   interval (sync relay specification, Origination as grandmaster).
-- The synthesis estimate meets the core clock with 96 ps (``make pnr``,
-  synthesis step). It had missed by 11 ps on the design before the fixes
-  found at the ports, on a path through the Sync sequencer's decision, and
-  the fixes did not register that decision, so the margin rests on the
-  synthesis run, not on a change made for it.
+- The synthesis estimate meets the core clock with 16 ps (``make pnr``,
+  synthesis step), on a path from the register file into ``wc_lclk``. It had
+  missed by 11 ps on the design before the fixes found at the ports, on a
+  path through the Sync sequencer's decision. It met with 96 ps on the first
+  step, and on the single changes of the second step it ranged from a miss of
+  2.3 ps to 104 ps. No path was registered for it, so the margin rests on
+  the synthesis run. The routed layout meets the core clock with 208.5 ps at
+  WC.
 - Elaboration warns that ``wc_sync_control`` indexes ``eligible_mask`` with a
   job's port number, whose width reaches past the ten ports. Relay jobs only
   ever hold a port of the build (``l_job_state`` of the formal page), so the
