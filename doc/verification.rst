@@ -521,7 +521,8 @@ from the port path latencies:
      - 1,126 one-step Syncs checked at the pins, worst 0.002 ns outside the
        model's range, 110 frames starting in lane 0 and 89 in lane 4, one
        fallback with its Follow_Up, 144 negative incoming corrections, every
-       frame decoded by tshark with a good FCS (seed 1, on the final design)
+       frame decoded by tshark with a good FCS (seed 1, on the design before the
+       fixes found at the ports)
    * - one-step relay latency to nine ports (``onestep_latency``)
      - every port within 1.5 us of the SFD in; the core's share from the last
        FCS byte in to the last ``tlast`` at most 419.3 ns, against 0.44 us
@@ -795,8 +796,8 @@ Over these 30 runs every relayed correction was within the model's range
 hop alone, and tshark decoded all 17,296 frames.
 
 After the offer hold of the peer delay unit, ``make test-long`` was run again
-whole on the final design, with the testbench from before the shared
-AXI4-Lite master, four runs at a time beside CI and the network runs. All 57
+whole on the design before the fixes found at the ports, with the testbench
+from before the shared AXI4-Lite master, four runs at a time beside CI and the network runs. All 57
 runs passed, in 22,496 CPU seconds and 87 minutes of wall time, of which
 about 15 minutes were a pause while CI ran. Every relayed correction was
 within 0.002 ns of the model's range (widest 8.898 ns), the worst hop error

@@ -233,11 +233,11 @@ Results
 -------
 
 CI's run of ``.ci/run`` on the final tree, in a clean clone, gave the figures
-below: 332 of 332 Verilator runs passed in 27 builds, 95.8% of lines and 92.3%
+below: 387 of 387 Verilator runs passed in 27 builds, 96.5% of lines and 93.2%
 of branches, and 49 of 49 cover-point bins hit, so the target is met. The
-``servo`` and ``bmca`` unit lists run in the simulator in CI, so those units
-count only what the system list reaches. ``wc_afifo`` has been removed, and
-``common`` is now complete.
+``servo`` and ``bmca`` unit lists and the randomized system tests run in the
+simulator in CI, so ``wc_servo`` and ``wc_bmca`` count only what the system
+list reaches.
 
 .. list-table::
    :header-rows: 1
@@ -249,11 +249,11 @@ count only what the system list reaches. ``wc_afifo`` has been removed, and
      - 227/228 (99.6%)
      - 96/97 (99.0%)
    * - ``bmca``
-     - 720/790 (91.1%)
-     - 284/329 (86.3%)
+     - 775/798 (97.1%)
+     - 306/329 (93.0%)
    * - ``common``
-     - 67/67 (100.0%)
-     - 32/32 (100.0%)
+     - 75/75 (100.0%)
+     - 38/38 (100.0%)
    * - ``csr``
      - 442/458 (96.5%)
      - 224/238 (94.1%)
@@ -264,8 +264,8 @@ count only what the system list reaches. ``wc_afifo`` has been removed, and
      - 35/35 (100.0%)
      - 12/12 (100.0%)
    * - ``msg``
-     - 1476/1495 (98.7%)
-     - 554/581 (95.4%)
+     - 1522/1538 (99.0%)
+     - 581/605 (96.0%)
    * - ``pdelay``
      - 863/874 (98.7%)
      - 295/308 (95.8%)
@@ -273,7 +273,7 @@ count only what the system list reaches. ``wc_afifo`` has been removed, and
      - 204/208 (98.1%)
      - 83/91 (91.2%)
    * - ``port_tx``
-     - 423/427 (99.1%)
+     - 425/429 (99.1%)
      - 178/186 (95.7%)
    * - ``rx_dispatch``
      - 436/444 (98.2%)
@@ -282,17 +282,17 @@ count only what the system list reaches. ``wc_afifo`` has been removed, and
      - 347/515 (67.4%)
      - 145/254 (57.1%)
    * - ``sync``
-     - 1076/1082 (99.4%)
-     - 556/569 (97.7%)
+     - 1164/1170 (99.5%)
+     - 585/599 (97.7%)
    * - ``tio``
      - 580/581 (99.8%)
-     - 385/393 (98.0%)
+     - 387/393 (98.5%)
    * - ``vclk``
      - 106/108 (98.1%)
      - 41/44 (93.2%)
    * - Total
-     - 7023/7333 (95.8%)
-     - 3096/3354 (92.3%)
+     - 7222/7482 (96.5%)
+     - 3182/3414 (93.2%)
 
 An earlier run is described below, because it shows how the flow was
 brought to its target.
@@ -428,7 +428,14 @@ report prints every figure and every bin not hit. ``.ci/run`` reads the
 verdict and keeps that rule in a few plain lines.
 
 CI must stay under 10,000 CPU seconds and aims at half an hour on eight cores.
-The last clean-clone run of ``.ci/run`` with an empty HOME took 10,877 CPU
+The clean-clone run of ``.ci/run`` with an empty HOME on the final tree took
+9,135 CPU seconds and 23 minutes 2 seconds, with the netlist chain test of
+``make pnr`` on the machine for part of it (``make test-top`` 2,504, of which
+``chain_suite`` 1,276, the coverage builds 1,109 and runs 4,395, the proofs
+643 and the mutants 394). The history below shows how CI was brought under
+its budget.
+
+An earlier clean-clone run of ``.ci/run`` with an empty HOME took 10,877 CPU
 seconds and 34 minutes (``make test-top`` 4,430, of which ``chain_suite``
 2,587 and ``onestep_suite`` about 1,560, the coverage builds and runs 4,214,
 the mutants 1,089 and the proofs 1,083). Three changes were made after it,
@@ -471,7 +478,7 @@ here were taken on a loaded machine, where the same run costs a fifth to two
 fifths more CPU than on idle cores, so the savings in CI may be smaller. On
 two cores the same work would take at least 80 minutes.
 
-A clean-clone run of ``.ci/run`` with an empty HOME on the final tree, on an
+A clean-clone run of ``.ci/run`` with an empty HOME on a later tree, on an
 otherwise idle machine, then took 7,765 CPU seconds and 18 minutes 20 seconds
 (``make test-top`` 2,710 with ``chain_suite`` 1,567, coverage builds 1,265
 and runs 2,214, proofs 790, mutants 706). Its five mutant proofs failed

@@ -160,7 +160,7 @@ the long form's figures:
 ``net_events`` has only one form, because its lock is nearly all of it. The
 short form of ``net_time_error`` is ``net_lock2_short``, the same test with two
 instances; ``make test-time`` runs the four. ``net_origin_onestep`` runs in
-``make test-net`` only. It passed on the final design with one-step transmit
+``make test-net`` only. It passed on an earlier design with one-step transmit
 (seed 1, 761 checks, B's trigger edges within 2.30 ns of A's, 408 frames
 decoded by tshark, 1,787 CPU seconds).
 
@@ -658,10 +658,10 @@ with the set-up that writes back only the two limits among them: 8,229
 checks, the servo model exact on all 311 updates, 3,732 frames decoded, in
 2,566 CPU seconds and 62 minutes of wall time.
 
-On the final design, with the offer hold, the runs of ``make test-net-short``
-other than ``net_servo_all`` were made again, two at a time beside other
-runs, with the testbench from before the shared AXI4-Lite master. All passed,
-in 4,179 CPU seconds: ``net_bmca_all`` with every case (2,049 checks, 1,973
+On the design with the offer hold, before the fixes found at the ports, the
+runs of ``make test-net-short`` other than ``net_servo_all`` were made again,
+two at a time beside other runs, with the testbench from before the shared
+AXI4-Lite master. All passed, in 4,179 CPU seconds: ``net_bmca_all`` with every case (2,049 checks, 1,973
 frames, 1,801 CPU seconds), ``net_four_domains_short`` (1,824 checks, 614),
 ``net_ring_short`` (271 checks, 851), ``net_dr1_short`` (249 checks, 255),
 ``net_dr1_randinit_short`` (249 checks, 317) and ``net_neighbor_short`` (256
@@ -830,6 +830,48 @@ the worst figure grew by at most 2.05 ns from one instance to the next (limit
 10 ns a hop). The servo model was exact on all 228 updates, the running copy
 of each time bus matched in all of its 6.2 million cycles, and tshark decoded
 all 2,028 frames.
+
+On the first step of the fixes found at the ports (design review page),
+``make test-time`` (seed 1) passed again, 6,290 checks in 2,491 CPU seconds,
+with the same oscillators and lock times:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Time bus (worst, mean)
+     - PPS edge
+     - Triggers (worst, mean)
+     - Worst
+   * - 0
+     - 2.20 ns, +0.08 ns
+     - 0.27 ns
+     - 2.83 ns, +0.54 ns
+     - 2.83 ns
+   * - 1
+     - 4.63 ns, -0.74 ns
+     - 1.15 ns
+     - 4.72 ns, +1.32 ns
+     - 4.72 ns
+   * - 2
+     - 5.66 ns, -1.52 ns
+     - 3.55 ns
+     - 6.33 ns, +2.11 ns
+     - 6.33 ns
+   * - 3
+     - 7.85 ns, -2.10 ns
+     - 3.80 ns
+     - 8.68 ns, +2.79 ns
+     - 8.68 ns
+
+The last instance stayed within 8.68 ns of the grandmaster, and the worst
+figure grew by at most 2.35 ns from one instance to the next. The servo model
+was exact on all 228 updates, the running copies matched in every cycle, and
+tshark decoded all 2,028 frames. On the same step with the Announce
+hand-back, ``make test-net-short`` passed whole, 19 of 19 runs and cases in
+4,240 CPU seconds, ``net_servo_all`` with every case and the servo model exact
+on all 306 updates (1,439 CPU seconds), and ``net_bmca_all`` with every case
+(1,081 CPU seconds). Neither target was run on the final design.
 
 The BMCA tests were then run once each on seed 1 on the integrated design.
 ``net_two_gm``, ``net_four_domains`` and ``net_path_capacity`` ran before the
@@ -1018,7 +1060,7 @@ it. ``net_events`` has one form, so it is listed here too.
      - 516
      - passed, 223 checks
 
-On the final design, with every module split and the time I/O compare fix in,
+On an earlier design, with every module split and the time I/O compare fix in,
 ``net_lock2_short`` passed in ``make test`` (301 checks, with the trim reads,
 1,262 CPU s), and these short forms passed too, one seed each:
 
