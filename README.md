@@ -81,7 +81,7 @@ The tools are listed in `tools/README.rst`. Python 3 with Scapy, NumPy, SciPy
 and tshark are needed for the frame decode checks and the servo model.
 
 ```
-make test-top        # CI's simulator runs: the chain suites, the servo and bmca lists, and the tests Verilator cannot check alone
+make test-top        # CI's simulator runs: the chain suites, the servo, bmca and randomized system lists, and the tests Verilator cannot check alone
 make coverage        # every unit, formal and system test under Verilator, with line, branch and cover-point coverage
 make test            # every test list in the simulator
 make test-long       # long forms of the chain tests, single runs of the suites' cases, e2e_randinit
@@ -102,8 +102,9 @@ then `make test-top` beside `make formal`, `make mutants` and
 `make coverage-runs`, then `make coverage-report`, and prints the CPU seconds
 and wall time of all its steps together. Under Verilator the unit,
 formal-simulation and system tests are their own CI runs, except the later
-seeds of the tio tests, which cost about a tenth as much in the simulator and
-run there. Three things left CI for its CPU budget: the network suites (a
+seeds of the tio tests and the randomized system tests
+(`dv/system/tests_stress.list`), which cost a tenth as much or less in the
+simulator and run there. Three things left CI for its CPU budget: the network suites (a
 bring-up alone costs 700 to 1,000 CPU seconds, and both run in full in
 `make test-net-short`), `e2e_randinit` (the system list runs the whole design
 from random initial state in CI) and the Verilator runs of the servo and bmca
@@ -118,49 +119,62 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 
 | Item | Requirement | Measured | Target |
 |---|---|---|---|
-| Flip-flops, whole design | fewer than 25,000 | 22,480, every module keeping its ports | `make synth` |
+| Flip-flops, whole design | fewer than 25,000 | 22,723, every module keeping its ports | `make synth` |
 | Multiplier arrays | one | one, the hand-built array in `wc_alu_mul` | `make synth` |
-| Core clock | 450 MHz (2.222 ns) | missed by the synthesis estimate by 10.9 ps (one path into `wc_sync`, one in `wc_alu`); after routing, met with setup slack 233.1 ps at WC | `make synth`, `make pnr` |
-| GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,534 ps at WC | `make pnr` |
-| Port units' flip-flops | 400 GMII and 800 XGMII receive, 550 transmit | `wc_port_rx` 4,566 and `wc_port_tx` 5,146 over the ten ports (allocations 4,800 and 5,500) | `make synth` |
-| Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_msg` 2,069 (2,000), `wc_csr` 1,773, `wc_bmca` 1,464, `wc_tio` 1,440, `wc_alu` 1,347, `wc_sync` 1,204 (1,200), `wc_rx_dispatch` 975, `wc_vclk` 936, `wc_pdelay` 740, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
-| Relayed correction against the reference model | within 1 ns | within 1 ns on all 863 relayed Follow_Ups of `chain_suite` (198 negative incoming corrections) and on the 2,397 relayed Follow_Ups and 1,421 one-step Syncs of `onestep_suite` (worst 0.003 ns beyond the model's range, 162 negative incoming corrections) | `make test-top` (`chain_suite`, `onestep_suite`) |
+| Core clock | 450 MHz (2.222 ns) | met by the synthesis estimate with 16 ps; after routing, met with setup slack 208.5 ps at WC | `make synth`, `make pnr` |
+| GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,446 ps at WC | `make pnr` |
+| Port units' flip-flops | 400 GMII and 800 XGMII receive, 550 transmit | `wc_port_rx` 4,596 and `wc_port_tx` 5,186 over the ten ports (allocations 4,800 and 5,500) | `make synth` |
+| Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_msg` 2,109 (2,000), `wc_csr` 1,793, `wc_bmca` 1,468, `wc_tio` 1,440, `wc_alu` 1,347, `wc_sync` 1,313 (1,200), `wc_rx_dispatch` 975, `wc_vclk` 936, `wc_pdelay` 740, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
+| Relayed correction against the reference model | within 1 ns | within 1 ns on all 863 relayed Follow_Ups of `chain_suite` (198 negative incoming corrections) and on the 2,397 relayed Follow_Ups and 1,420 one-step Syncs of `onestep_suite` (worst 0.031 ns beyond the model's range, 162 negative incoming corrections) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Relay latency to idle master ports | 1.5 us | within 1.5 us on every idle port (`latency` case of `chain_suite`, `onestep_latency` case of `onestep_suite`) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Core share of a one-step relay to nine ports | 0.44 us | worst 420.7 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-top` (`onestep_latency`) |
-| Time error per hop at the egress pins | 10 ns | worst 4.06 ns at A and 2.83 ns for B's hop (`chain_suite`), 4.64 ns and 3.66 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-top` (`chain_suite`, `onestep_suite`) |
-| Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 7.46 ns at its trigger pins and 7.28 ns on its time bus, the instances at 2.83, 4.83, 6.88 and 7.46 ns (`net_time_error`, 4,417 CPU seconds), on the design before the offer hold of the peer delay unit | `make test-time` |
-| Servo against the double-precision model | within the servo specification's tolerances | exact on every one of 311 updates of the full servo suite, whose seven cases all passed (2,566 CPU seconds), on the design before the offer hold of the peer delay unit | `make test-net-short` (`net_servo_all`) |
-| Long runs outside CI | pass | `make test-long`: 57 of 57 runs passed on the final design (22,496 CPU seconds); `make test-net`: 17 of 17 passed (14,322 CPU seconds) on the design before the offer hold | `make test-long`, `make test-net` |
+| Time error per hop at the egress pins | 10 ns | worst 3.55 ns at A and 3.10 ns for B's hop (`chain_suite`), 3.95 ns and 3.55 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-top` (`chain_suite`, `onestep_suite`) |
+| Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 8.68 ns at its trigger pins and 7.85 ns on its time bus, the instances at 2.83, 4.72, 6.33 and 8.68 ns (`net_time_error`, 2,491 CPU seconds), on the first step of the fixes found at the ports (`doc/verification_issues.rst`, Runs not made) | `make test-time` |
+| Servo against the double-precision model | within the servo specification's tolerances | exact on every one of 306 updates of the full servo suite, whose seven cases all passed (1,439 CPU seconds), on the first step of the fixes found at the ports with the Announce hand-back | `make test-net-short` (`net_servo_all`) |
+| Long runs outside CI | pass | `make test-net-short`: 19 of 19 runs and cases passed (4,240 CPU seconds) on the first step of the fixes found at the ports with the Announce hand-back; `make test-long`: 57 of 57 passed (22,496 CPU seconds) on the design before those fixes, and 6 runs of it passed on the first step; `make test-net`: 17 of 17 passed (14,322 CPU seconds) on the design before the offer hold | `make test-long`, `make test-net`, `make test-net-short` |
 | One-step fallback under load | a fallback only where the correction cannot be ready | none of 297 Syncs fell back with four domains within 1 us, Pdelay and background frames on every port | `make test-top` (`onestep_fallback_load`) |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain, system and network run decodes with the expected fields and a good FCS | `make test-top` |
-| Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; two bounded (the slot fallback by BMC to depth 37, `p_rx_taken_offered` to depth 24), the rest without bound; each property also runs as SVA in the simulator; 783 CPU seconds in CI | `make formal` |
-| Mutants | 30, at most two waived | 78 rows: 73 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
-| Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 95.8% of lines and 92.3% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded), 332 of 332 Verilator runs passed | `make coverage` |
-| CI time | half an hour on eight cores, under 10,000 CPU seconds | CPU limit met: 9,453 CPU seconds and 33 min 23 s in a clean clone with an empty HOME, with other simulations on the machine for part of the run (`make test-top` 2,869, coverage builds 1,345 and runs 3,831, proofs 783, mutants 495). An earlier tree took 7,765 CPU seconds and 18 min 20 s on an idle machine | `.ci/run` |
-| Layout, whole design | every net routed, no router DRC violation | met: 245,383 standard cells and 12 RAM macros, cell area 26,118 um2 in a die of 80,208 um2, 0 DRC violations | `make pnr` |
-| Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 233.1 ps (WC) and 805.2 ps (BC), hold 142.9 ps and 68.6 ps | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 19 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (5 to 55 s, `wc_rx_dispatch` apart in 119 s) | `make pnr` |
+| Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; two bounded (the slot fallback by BMC to depth 37, `p_rx_taken_offered` to depth 24), the rest without bound; each property also runs as SVA in the simulator; 643 CPU seconds in CI | `make formal` |
+| Mutants | 30, at most two waived | 77 rows: 72 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
+| Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 96.5% of lines and 93.2% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded), 387 of 387 Verilator runs passed | `make coverage` |
+| CI time | half an hour on eight cores, under 10,000 CPU seconds | met: 9,135 CPU seconds and 23 min 2 s in a clean clone with an empty HOME, with the netlist chain test of `make pnr` on the machine for part of the run (`make test-top` 2,504, coverage builds 1,109 and runs 4,395, proofs 643, mutants 394) | `.ci/run` |
+| Layout, whole design | every net routed, no router DRC violation | met: 247,557 standard cells and 12 RAM macros, cell area 26,570 um2 in a die of 80,640 um2, 0 DRC violations (detailed-route seed 7; the default seed left two end-of-line spacing faults on M5 on the first step of the fixes) | `make pnr` |
+| Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 208.5 ps (WC) and 769.8 ps (BC), hold 140.6 ps and 60.9 ps | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 5 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (4 to 48 s each) | `make pnr` |
 | Synthesized netlist from unknown state | every control output known after reset | every output known in each of 2,000 core cycles after reset | `make pnr` |
-| Synthesized netlist, one top-level test | passes | passed: `gate_chain`, B as the netlist and A as RTL, asCapable, two-step and one-step relay at 1G and 10G, 144 corrections within the model, 436 frames decoded by tshark, no unknown output bit (1,012 CPU seconds, 25 minutes) | `make pnr`, `make gate-chain` |
-| `make pnr` as a whole | passes | passed, every step, in 44 minutes on three threads (`doc/verification_signoff.rst`) | `make pnr` |
+| Synthesized netlist, one top-level test | passes | passed: `gate_chain`, B as the netlist and A as RTL, asCapable, two-step and one-step relay at 1G and 10G, 144 corrections within the model, 436 frames decoded by tshark, no unknown output bit (574 CPU seconds, 7 minutes) | `make pnr`, `make gate-chain` |
+| `make pnr` as a whole | passes | passed, every step, in 18 minutes with four layout threads (`doc/verification_signoff.rst`) | `make pnr` |
 
-Release 1.0 is not declared. `make pnr` passes as a whole on the final
-design, and CI, with coverage, runs within its budget, but three conditions
-are open: the long network runs (`make test-net`, `make test-net-short`'s
-servo suite) and `make test-time` passed on the design before the offer hold
-of the peer delay unit and have not been run again since; the synthesis
-estimate misses the core clock by 10.9 ps; and a Follow_Up offer waiting on
-the context port has no shown bound (known issues below).
+Release 1.0 is not declared. The fixes of the faults found at the ports (two
+relays per domain in the Sync relay, the reset link of the port halves, the
+Follow_Up and Announce hand-backs and the others on the design review page)
+were laid out and signed off with `make pnr`, and CI passes on them, but the
+long runs (`make test-long`, `make test-net`, `make test-net-short`,
+`make test-time`) were not run on the final design (known issues below). The
+figures of the time-error, servo and long-run rows above come from earlier
+designs, as each row says.
 
 ## Known issues
 
 No test is listed as failing in `dv/known_issues.list`. The open items are
 detailed in `doc/verification_issues.rst`:
 
-- `make test-net`, `make test-time` and `net_servo_all` passed on the design
-  before the offer hold of the peer delay unit, and were not run after it.
-- The synthesis estimate misses the core clock by 10.9 ps on a path into the
-  Sync sequencer's decision (the routed layout meets it with 233.1 ps).
+- `make test-long`, `make test-net`, `make test-net-short` and `make test-time`
+  were not run on the final design. `make test-time` and `make test-net-short`
+  passed on the first step of the fixes found at the ports, `make test-long`
+  on the design before them, and `make test-net` on the design before the
+  offer hold of the peer delay unit.
+- A domain keeps the relays of one previous Sync. A report that returns after
+  the Sync after the next gets no Follow_Up.
+- A one-step Sync picked on a master port whose record `wc_sync` then drops,
+  and which falls back in the shim, gets no Follow_Up. Found by reading.
+- A Follow_Up handed back by the message engine keeps its job's loaded
+  context while it waits, which could hold the report path behind two jobs of
+  the previous relay until the domain is cleared. Found by reading.
+- The Sync pairing proof leaves out origination, one-step and the Follow_Up
+  hand-back, and has no property that every two-step Sync gets its Follow_Up.
+- `wc_sync` has 1,313 flip-flops against its allocation of 1,200, and `wc_msg`
+  2,109 against 2,000.
 - `wc_sync` takes a Follow_Up only when the context port is granted, so a
   steady stream of frames for the other consumers could keep it from being
   taken. Not seen, not bounded.
