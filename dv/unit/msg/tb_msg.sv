@@ -4042,7 +4042,9 @@ module tb_msg;
   // no count is taken. The role returns before that event is counted. The Sync
   // of domain 2 was pending when the port left, so it must never be sent and is
   // counted as replaced.
-  task automatic test_role_return();
+  task automatic role_leave_test(input wc_role_e role, input int off_cycles,
+                                 input int settle_cycles, input logic [15:0] seq_base,
+                                 input string what);
     int p;
     int replaced;
     int one[NP], two[NP];
@@ -4050,53 +4052,34 @@ module tb_msg;
     stall_port(p);
     replaced = cnt_discard[RSN_REPLACED][MSG_SYNC];
     cnt_ready_pct = 0;
-    send_sync(NP'(1 << p), 2, 16'h0B00);
-    send_sync(NP'(1 << p), 1, 16'h0B01);
-    send_sync(NP'(1 << p), 1, 16'h0B02);
+    send_sync(NP'(1 << p), 2, seq_base);
+    send_sync(NP'(1 << p), 1, seq_base + 16'd1);
+    send_sync(NP'(1 << p), 1, seq_base + 16'd2);
     // the first replacement fills the counter output, the second stays held
-    send_sync(NP'(1 << p), 1, 16'h0B03);
+    send_sync(NP'(1 << p), 1, seq_base + 16'd3);
     wait_cycles(10);
     snapshot(2, one, two);
-    port_role[2][p] = ROLE_PASSIVE;
-    wait_cycles(30);
+    port_role[2][p] = role;
+    wait_cycles(off_cycles);
     port_role[2][p] = ROLE_MASTER;
-    wait_cycles(10);
+    wait_cycles(settle_cycles);
     cnt_ready_pct = 80;
     ready_pct[p] = 100;
     drain();
-    expect_count("Syncs of domain 2 sent on port 4 after it left the master role",
+    expect_count($sformatf("Syncs of domain 2 sent on port 4 after %s", what),
                  one_step_frames[p][2] - one[p] + two_step_frames[p][2] - two[p], 0);
     expect_count("Syncs counted as replaced", cnt_discard[RSN_REPLACED][MSG_SYNC] - replaced, 3);
     check_tx_counts();
   endtask
 
-  // As above, but the role of domain 2 turns back to master in the cycle after
-  // the port left it. One non-master cycle is enough to withdraw the Sync.
+  task automatic test_role_return();
+    role_leave_test(ROLE_PASSIVE, 30, 10, 16'h0B00, "it left the master role");
+  endtask
+
+  // The role of domain 2 turns back to master in the cycle after the port left
+  // it. One non-master cycle is enough to withdraw the Sync.
   task automatic test_role_blip();
-    int p;
-    int replaced;
-    int one[NP], two[NP];
-    p = 4;
-    stall_port(p);
-    replaced = cnt_discard[RSN_REPLACED][MSG_SYNC];
-    cnt_ready_pct = 0;
-    send_sync(NP'(1 << p), 2, 16'h0B10);
-    send_sync(NP'(1 << p), 1, 16'h0B11);
-    send_sync(NP'(1 << p), 1, 16'h0B12);
-    send_sync(NP'(1 << p), 1, 16'h0B13);
-    wait_cycles(10);
-    snapshot(2, one, two);
-    port_role[2][p] = ROLE_SLAVE;
-    wait_cycles(1);
-    port_role[2][p] = ROLE_MASTER;
-    wait_cycles(30);
-    cnt_ready_pct = 80;
-    ready_pct[p] = 100;
-    drain();
-    expect_count("Syncs of domain 2 sent on port 4 after a one-cycle leave",
-                 one_step_frames[p][2] - one[p] + two_step_frames[p][2] - two[p], 0);
-    expect_count("Syncs counted as replaced", cnt_discard[RSN_REPLACED][MSG_SYNC] - replaced, 3);
-    check_tx_counts();
+    role_leave_test(ROLE_SLAVE, 1, 30, 16'h0B10, "a one-cycle leave");
   endtask
 
   // Port 6 holds Syncs of domains 1 and 2 behind a stalled MAC, with counting

@@ -2546,6 +2546,15 @@ module tb_sync;
   // valid anchor. gm_self falls with an origin Sync sent and not yet reported,
   // and again with reports taken and their conversions in the ALU. The domain
   // relays in between, and a reset comes in mid-origination.
+  // Origination of domain 0 stops, and the domain relays again
+  task automatic back_to_relay();
+    msg.sync_interval_cycles[0] = 0;
+    wait_cycles(100);
+    gm.owned[0] = 1'b0;
+    relay_round(0);
+    pause_round();
+  endtask
+
   task automatic grandmaster_edge(input bit rise, input int slave);
     if (rise) begin
       msg.sync_interval_cycles[0] = 0;
@@ -2605,11 +2614,7 @@ module tb_sync;
     wait_cycles(4000);
     for (int p = 0; p < NP; p++) msg.report_hold[p] = 0;
     if (gm.cancel_expect[0].size() != 0) fail("no withdrawal at the fall of gm_self");
-    msg.sync_interval_cycles[0] = 0;
-    wait_cycles(100);
-    gm.owned[0] = 1'b0;
-    relay_round(0);
-    pause_round();
+    back_to_relay();
     relay_round(0);
     pause_round();
 
@@ -2637,11 +2642,7 @@ module tb_sync;
     alu_ready_percent = 70;
     msg.report_delay_max = 120;
     wait_cycles(3000);
-    msg.sync_interval_cycles[0] = 0;
-    wait_cycles(100);
-    gm.owned[0] = 1'b0;
-    relay_round(0);
-    pause_round();
+    back_to_relay();
 
     // Rise, then a reset while Syncs are originated
     grandmaster_edge(1, -1);
@@ -3009,11 +3010,7 @@ module tb_sync;
     if (!prev_clear_seen) fail("the domain was not cleared while B's Follow_Up was offered");
     msg.tx_ready_percent = 80;
     wait_cycles(3000);
-    msg.sync_interval_cycles[0] = 0;
-    wait_cycles(100);
-    gm.owned[0] = 1'b0;
-    relay_round(0);
-    pause_round();
+    back_to_relay();
   endtask
 
   // A port job of Sync B waits for the ALU when its port goes down and comes
