@@ -11,8 +11,8 @@ package wc_pkg;
   localparam int unsigned INCREMENT_W = 24;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned BODY_W = 288;
-  localparam int unsigned TX_BODY_W = 192;
-  localparam int unsigned CTX_ADDR_W = 8;
+  localparam int unsigned TX_BODY_W = 196;
+  localparam int unsigned CTX_ADDR_W = 9;
   localparam int unsigned CTX_DATA_W = 256;
   localparam int unsigned ALU_W = 96;
   localparam int unsigned NUM_ALU_CLIENTS = 5;
@@ -249,7 +249,13 @@ package wc_pkg;
     logic [TX_BODY_W-1:0] body;
   } wc_tx_req_t;
 
+  // Relay banks of the Sync relay, one per relay of a domain that may still
+  // owe a Follow_Up. Word 0 of a bank has the layout of domain word 0.
+  localparam int unsigned RELAY_BANKS = 16;
+  localparam int unsigned RELAY_BANK_W = 4;
+
   typedef struct packed {
+    logic [RELAY_BANK_W-1:0] bank;
     wc_ts80_t origin;
     wc_dur_t correction;
     wc_rate_t rate_offset;
@@ -341,9 +347,11 @@ package wc_pkg;
 
   typedef struct packed {logic [CTX_DATA_W-1:0] rdata;} wc_ctx_rsp_t;
 
-  localparam logic [CTX_ADDR_W-1:0] CTX_PD_BASE = 8'd0;
-  localparam logic [CTX_ADDR_W-1:0] CTX_PORT_BASE = 8'd160;
-  localparam logic [CTX_ADDR_W-1:0] CTX_DOMAIN_BASE = 8'd208;
+  localparam logic [CTX_ADDR_W-1:0] CTX_PD_BASE = 9'd0;
+  localparam logic [CTX_ADDR_W-1:0] CTX_PORT_BASE = 9'd160;
+  localparam logic [CTX_ADDR_W-1:0] CTX_DOMAIN_BASE = 9'd208;
+  localparam logic [CTX_ADDR_W-1:0] CTX_RELAY_BASE = 9'd256;
+  localparam logic [CTX_ADDR_W-1:0] CTX_FUP_QUEUE_BASE = 9'd384;
 
   // Arithmetic unit
   typedef enum logic [2:0] {
@@ -596,17 +604,31 @@ package wc_pkg;
   function automatic logic [CTX_ADDR_W-1:0] ctx_pd_addr(input logic [PORT_W-1:0] port,
                                                         input logic [DOMAIN_W-1:0] domain,
                                                         input logic [1:0] word);
-    return CTX_PD_BASE + {port, domain, word};
+    return CTX_PD_BASE + {1'b0, port, domain, word};
   endfunction
 
   function automatic logic [CTX_ADDR_W-1:0] ctx_port_addr(input logic [PORT_W-1:0] port,
                                                           input logic [1:0] word);
-    return CTX_PORT_BASE + {2'b00, port, word};
+    return CTX_PORT_BASE + {3'b000, port, word};
   endfunction
 
   function automatic logic [CTX_ADDR_W-1:0] ctx_domain_addr(input logic [DOMAIN_W-1:0] domain,
                                                             input logic [1:0] word);
-    return CTX_DOMAIN_BASE + {4'd0, domain, word};
+    return CTX_DOMAIN_BASE + {5'd0, domain, word};
+  endfunction
+
+  // Word 0 (Follow_Up information TLV, origin, upstream sequenceId) and word 1
+  // (the relay's own terms) of a relay bank
+  function automatic logic [CTX_ADDR_W-1:0] ctx_relay_addr(input logic [DOMAIN_W-1:0] domain,
+                                                           input logic [RELAY_BANK_W-1:0] bank,
+                                                           input logic word);
+    return CTX_RELAY_BASE + {2'd0, domain, bank, word};
+  endfunction
+
+  // Second Follow_Up body of a port and domain, behind the pending one
+  function automatic logic [CTX_ADDR_W-1:0] ctx_fup_queue_addr(input logic [PORT_W-1:0] port,
+                                                               input logic [DOMAIN_W-1:0] domain);
+    return CTX_FUP_QUEUE_BASE + {3'd0, port, domain};
   endfunction
 
 endpackage
