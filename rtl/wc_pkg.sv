@@ -11,7 +11,7 @@ package wc_pkg;
   localparam int unsigned INCREMENT_W = 24;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned BODY_W = 288;
-  localparam int unsigned TX_BODY_W = 196;
+  localparam int unsigned TX_BODY_W = 336;
   localparam int unsigned CTX_ADDR_W = 9;
   localparam int unsigned CTX_DATA_W = 256;
   localparam int unsigned ALU_W = 96;
@@ -254,8 +254,13 @@ package wc_pkg;
   localparam int unsigned RELAY_BANKS = 16;
   localparam int unsigned RELAY_BANK_W = 4;
 
+  // Follow_Up information TLV fields in the layout of domain word 0:
+  // gmTimeBaseIndicator [15:0], lastGmPhaseChange [111:16],
+  // scaledLastGmFreqChange [143:112]
+  localparam int unsigned FUP_TLV_W = 144;
+
   typedef struct packed {
-    logic [RELAY_BANK_W-1:0] bank;
+    logic [FUP_TLV_W-1:0] tlv;
     wc_ts80_t origin;
     wc_dur_t correction;
     wc_rate_t rate_offset;
@@ -352,6 +357,7 @@ package wc_pkg;
   localparam logic [CTX_ADDR_W-1:0] CTX_DOMAIN_BASE = 9'd208;
   localparam logic [CTX_ADDR_W-1:0] CTX_RELAY_BASE = 9'd256;
   localparam logic [CTX_ADDR_W-1:0] CTX_FUP_QUEUE_BASE = 9'd384;
+  localparam logic [CTX_ADDR_W-1:0] CTX_FUP_TLV_BASE = 9'd424;
 
   // Arithmetic unit
   typedef enum logic [2:0] {
@@ -629,6 +635,14 @@ package wc_pkg;
   function automatic logic [CTX_ADDR_W-1:0] ctx_fup_queue_addr(input logic [PORT_W-1:0] port,
                                                                input logic [DOMAIN_W-1:0] domain);
     return CTX_FUP_QUEUE_BASE + {3'd0, port, domain};
+  endfunction
+
+  // TLV fields of the Follow_Up body in place 0 (port-domain word 1) or in
+  // place 1 (the queue word) of a port and domain
+  function automatic logic [CTX_ADDR_W-1:0] ctx_fup_tlv_addr(input logic [PORT_W-1:0] port,
+                                                             input logic [DOMAIN_W-1:0] domain,
+                                                             input logic place);
+    return CTX_FUP_TLV_BASE + (place ? CTX_ADDR_W'(40) : '0) + {3'd0, port, domain};
   endfunction
 
 endpackage
