@@ -645,6 +645,7 @@ module tb_system;
   `include "sys_tests_stress_path.svh"
   `include "sys_tests_stress_relay.svh"
   `include "sys_tests_stress_onestep.svh"
+  `include "sys_tests_followup.svh"
 
   initial begin
     string test;
@@ -785,6 +786,22 @@ module tb_system;
       "onestep_roles":
       fork
         test_onestep_roles();
+      join
+      "fup_stall":
+      fork
+        test_fup_stall();
+      join
+      "relay_late":
+      fork
+        test_relay_late(1'b0);
+      join
+      "relay_late_replace":
+      fork
+        test_relay_late(1'b1);
+      join
+      "relay_tlv":
+      fork
+        test_relay_tlv();
       join
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
