@@ -120,6 +120,10 @@ package wc_model_pkg;
     longint origin;
     longint fup_correction;
     int rate_offset;
+    int time_base;
+    bit [95:0] phase_change;
+    int freq_change;
+    real fup_pin;
     int relayed[NUM_PORTS];
     int follow_ups[NUM_PORTS];
     int one_step_relays[NUM_PORTS];
@@ -142,6 +146,13 @@ package wc_model_pkg;
     int length;
     real gap_bytes;
     bit final_checked = 0;
+  endclass
+
+  // A Sync frame its MAC took, with the time its first beat was offered
+  class take_record;
+    int domain;
+    int seq;
+    real t_offered;
   endclass
 
   // Hop check left out on one port (or every port, -1) for a span a case moves the time on purpose
@@ -183,6 +194,9 @@ package wc_model_pkg;
     bit [NUM_PORTS-1:0] port_enabled[MAX_INST];
     real excluded_until[MAX_INST][NUM_PORTS];
     real excluded_from[MAX_INST][NUM_PORTS];
+    real replace_from[MAX_INST][NUM_PORTS][$];
+    real replace_until[MAX_INST][NUM_PORTS][$];
+    real fup_timeout_ns = 125.0e6;
     int hop[MAX_INST];
     longint gm_epoch;
     real rate_tolerance = 2.0e-5;
@@ -190,7 +204,6 @@ package wc_model_pkg;
     real hop_budget_ns = 10.0;
     bit check_hop_budget = 0;
     hop_window hop_windows[$];
-    bit check_every_follow_up = 0;
     bit log_syncs = 0;
     relay_record sync_log[$];
     string phase = "";
@@ -213,6 +226,7 @@ package wc_model_pkg;
     pdelay_exchange exchanges[MAX_INST][NUM_PORTS][$];
     sync_record upstream[MAX_INST][$];
     relay_record relays[MAX_INST][NUM_PORTS][$];
+    take_record takes[MAX_INST][NUM_PORTS][$];
     bit restart[MAX_INST][NUM_PORTS];
     real relay_check_from = 0.0;
 
@@ -366,6 +380,43 @@ package wc_model_pkg;
       excluded_until[inst][port] = until_ns;
     endfunction
 
+    // Upstream Syncs received in a span may go unrelayed on a port whose MAC holds a Sync, since
+    // a newer Sync replaces one that waits for the port's record. Every Sync the port does send
+    // is still checked with its Follow_Up.
+    function void allow_replace(int inst, int port, real from_ns, real until_ns);
+      replace_from[inst][port].push_back(from_ns);
+      replace_until[inst][port].push_back(until_ns);
+    endfunction
+
+    function bit may_replace(int inst, int port, real t);
+      for (int k = 0; k < replace_from[inst][port].size(); k++)
+        if (t >= replace_from[inst][port][k] && t <= replace_until[inst][port][k]) return 1;
+      return 0;
+    endfunction
+
+    // A Sync frame the MAC of a port took, from the beats on its stream
+    function void sync_taken(int inst, int port, int domain, int seq, real t_offered);
+      take_record k = new();
+      k.domain = domain;
+      k.seq = seq;
+      k.t_offered = t_offered;
+      takes[inst][port].push_back(k);
+      if (takes[inst][port].size() > 32) void'(takes[inst][port].pop_front());
+    endfunction
+
+    // Time at which the Sync now at the pins was first offered to its MAC, or the pin time when
+    // no take is known
+    function real offer_time(int inst, int port, int domain, int seq, real t_pin);
+      for (int k = 0; k < takes[inst][port].size(); k++)
+        if (takes[inst][port][k].domain == domain && takes[inst][port][k].seq == seq
+            && takes[inst][port][k].t_offered <= t_pin) begin
+          real t = takes[inst][port][k].t_offered;
+          takes[inst][port].delete(k);
+          return t;
+        end
+      return t_pin;
+    endfunction
+
     // A port that goes down restarts its rate window and loses its pending exchange
     function void link_down(int inst, int port);
       exchanges[inst][port].delete();
@@ -492,6 +543,7 @@ package wc_model_pkg;
         link_down(inst, p);
         requests[inst][p].delete();
         relays[inst][p].delete();
+        takes[inst][p].delete();
       end
       upstream[inst].delete();
       for (int d = 0; d < 4; d++) held[inst][d] = null;
@@ -701,6 +753,10 @@ package wc_model_pkg;
         s.origin = m.ts_flat();
         s.fup_correction = m.correction;
         s.rate_offset = m.rate_offset;
+        s.time_base = m.time_base;
+        s.phase_change = m.phase_change;
+        s.freq_change = m.freq_change;
+        s.fup_pin = f.t_pin;
         if (!m.tlv_ok) fail($sformatf("inst %0d port %0d received one-step Sync seq %0d without the Follow_Up information TLV", inst, port, m.seq));
       end
       if (m.domain < 4 && slave_mask[inst][m.domain][port]) hold_sync(inst, port, s);
@@ -756,19 +812,35 @@ package wc_model_pkg;
       last_discard_reasons[inst] = reasons;
     endfunction
 
+    // A Follow_Up pairs with the Sync of its sequenceId only while that Sync is held, so not once
+    // a newer Sync of the domain came from the same port
     function void upstream_follow_up(int inst, int port, ptp_msg m, wire_frame f);
+      bit newer = 0;
       for (int i = upstream[inst].size() - 1; i >= 0; i--) begin
         sync_record s = upstream[inst][i];
         if (s.discarded) continue;
         if (s.port == port && s.domain == m.domain && s.seq == m.seq) begin
-          if (s.have_fup) return;
+          if (s.have_fup || newer) return;
           s.have_fup = 1;
           s.origin = m.ts_flat();
           s.fup_correction = m.correction;
           s.rate_offset = m.rate_offset;
+          s.time_base = m.time_base;
+          s.phase_change = m.phase_change;
+          s.freq_change = m.freq_change;
+          s.fup_pin = f.t_pin;
           return;
         end
+        if (s.port == port && s.domain == m.domain) newer = 1;
       end
+    endfunction
+
+    // Follow_Up information TLV fields of a relayed frame against those of its upstream Sync
+    function void check_time_base(int inst, int port, ptp_msg m, sync_record s);
+      if (m.time_base != s.time_base || m.phase_change != s.phase_change || m.freq_change != s.freq_change)
+        fail($sformatf("inst %0d port %0d %s seq %0d domain %0d gmTimeBaseIndicator %0d lastGmPhaseChange %024h scaledLastGmFreqChange %0d, upstream seq %0d has %0d %024h %0d",
+                       inst, port, m.name(), m.seq, m.domain, m.time_base, m.phase_change, m.freq_change, s.seq,
+                       s.time_base, s.phase_change, s.freq_change));
     endfunction
 
     // A master port relays the newest Sync of the domain from the slave port. A one-step port
@@ -781,12 +853,16 @@ package wc_model_pkg;
       sync_record repeat_seen = null;
       string extra = "";
       int d = m.domain;
+      real t_offered;
       if (!master_mask[inst][d][port]) begin
         fail($sformatf("inst %0d port %0d is not a master port of domain %0d but sent Sync seq %0d", inst, port, d, m.seq));
         return "";
       end
+      // A MAC may hold a Sync while newer ones arrive, so the Sync was built for the newest
+      // upstream Sync before it was offered to the MAC
+      t_offered = offer_time(inst, port, d, m.seq, f.t_pin);
       for (int i = upstream[inst].size() - 1; i >= 0; i--)
-        if (upstream[inst][i].t_pin < f.t_pin && upstream[inst][i].domain == d
+        if (upstream[inst][i].t_pin < t_offered && upstream[inst][i].domain == d
             && slave_mask[inst][d][upstream[inst][i].port]) begin
           if (upstream[inst][i].discarded) begin
             if (repeat_seen == null) repeat_seen = upstream[inst][i];
@@ -824,7 +900,7 @@ package wc_model_pkg;
         else one_step_sent[inst][port]++;
       end
       relays[inst][port].push_back(r);
-      if (relays[inst][port].size() > 8) follow_up_check(inst, relays[inst][port].pop_front());
+      if (relays[inst][port].size() > 32) follow_up_check(inst, relays[inst][port].pop_front());
       begin
         real latency = f.t_pin - s.t_pin;
         int in_type = s.port >= FIRST_XGMII;
@@ -854,6 +930,7 @@ package wc_model_pkg;
       if (!s.have_fup) return "";
       if (m.ts_flat() != s.origin)
         fail($sformatf("inst %0d port %0d one-step Sync seq %0d originTimestamp %0d, upstream %0d", inst, port, m.seq, m.ts_flat() / SCALE, s.origin / SCALE));
+      check_time_base(inst, port, m, s);
       extra = check_correction(inst, port, m, r, s);
       if (extra == "") one_step_unchecked++;
       else one_step_checked++;
@@ -885,7 +962,10 @@ package wc_model_pkg;
       end
       if (m.ts_flat() != s.origin)
         fail($sformatf("inst %0d port %0d Follow_Up seq %0d preciseOriginTimestamp %0d, upstream %0d", inst, port, m.seq, m.ts_flat() / SCALE, s.origin / SCALE));
+      check_time_base(inst, port, m, s);
       extra = check_correction(inst, port, m, r, s);
+      extra = {extra, $sformatf(" ptp.as.fu.gmTimeBaseIndicator=%0d ptp.as.fu.scaledLastGmFreqChange=%0d", s.time_base,
+                                s.freq_change)};
       dump(inst, port, f.t_pin, f.data, m, extra);
     endfunction
 
@@ -1063,6 +1143,7 @@ package wc_model_pkg;
       if (s.discarded || !check_relay_all || !slave_mask[inst][s.domain][s.port] || s.t_pin < relay_check_from) return;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!master_mask[inst][s.domain][p] || excluded(inst, p, s.t_pin)) continue;
+        if (s.relayed[p] == 0 && may_replace(inst, p, s.t_pin)) continue;
         if (s.relayed[p] == 0)
           fail($sformatf("inst %0d port %0d never relayed upstream Sync seq %0d of domain %0d received at %0.1f ns", inst, p,
                          s.seq, s.domain, s.t_pin));
@@ -1072,10 +1153,14 @@ package wc_model_pkg;
       end
     endfunction
 
-    // A two-step Sync whose upstream Follow_Up came gets its own Follow_Up
+    // Every two-step Sync gets its own Follow_Up, unless its relay ended first: its upstream
+    // Sync never paired (Follow_Up lost, or the Sync replaced while held), the Follow_Up came
+    // near the Follow_Up timeout, or the port was left out for a clearing, a role change or a
+    // reset
     function void follow_up_check(int inst, relay_record r);
-      if (!check_every_follow_up || r.final_checked || !r.two_step || r.t_pin < relay_check_from
-          || excluded(inst, r.port, r.t_pin) || !r.upstream.have_fup)
+      if (r.final_checked || !r.two_step || r.t_pin < relay_check_from
+          || excluded(inst, r.port, r.t_pin) || !r.upstream.have_fup
+          || r.upstream.fup_pin - r.upstream.t_pin > fup_timeout_ns - 1.0e9 / 4096.0)
         return;
       r.final_checked = 1;
       if (!r.fup_seen)

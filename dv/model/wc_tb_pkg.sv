@@ -120,6 +120,9 @@ package wc_tb_pkg;
     int req_port;
     bit tlv_ok;
     int rate_offset;
+    int time_base;
+    bit [95:0] phase_change;
+    int freq_change;
     bytes_t raw;
 
     function longint ts_flat();
@@ -186,6 +189,9 @@ package wc_tb_pkg;
       m.tlv_ok = get_be(p, 44, 2) == 3 && get_be(p, 46, 2) == 28 && get_be(p, 48, 3) == 'h0080C2
           && get_be(p, 51, 3) == 1;
       m.rate_offset = int'(get_be(p, 54, 4));
+      m.time_base = int'(get_be(p, 58, 2));
+      m.phase_change = {32'(get_be(p, 60, 4)), 64'(get_be(p, 64, 8))};
+      m.freq_change = int'(get_be(p, 72, 4));
     end
     return m;
   endfunction
@@ -207,6 +213,9 @@ package wc_tb_pkg;
     bit [63:0] req_clock;
     int req_port = 0;
     int rate_offset = 0;
+    int time_base = 0;
+    bit [95:0] phase_change = '0;
+    int freq_change = 0;
     int length_override = -1;
   endclass
 
@@ -260,6 +269,10 @@ package wc_tb_pkg;
       put_be(fr, 62, 3, 'h0080C2);
       put_be(fr, 65, 3, 1);
       put_be(fr, 68, 4, f.rate_offset);
+      put_be(fr, 72, 2, f.time_base);
+      put_be(fr, 74, 4, longint'(f.phase_change[95:64]));
+      put_be(fr, 78, 8, longint'(f.phase_change[63:0]));
+      put_be(fr, 86, 4, f.freq_change);
     end
     while (fr.size() < 60) fr.push_back(8'h00);
     append_fcs(fr);

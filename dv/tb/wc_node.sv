@@ -29,6 +29,11 @@ module wc_node
   bit one_step = 0;
   int sync_rate_offset = 0;
 
+  // Follow_Up information TLV fields of the time base, sent with every Sync from now on
+  int sync_time_base = 0;
+  bit [95:0] sync_phase_change = '0;
+  int sync_freq_change = 0;
+
   // Results
   int sync_seq = 0;
   int pdelay_seq = 0;
@@ -176,6 +181,12 @@ module wc_node
     end
   end
 
+  function automatic void set_time_base(ptp_fields f);
+    f.time_base = sync_time_base;
+    f.phase_change = sync_phase_change;
+    f.freq_change = sync_freq_change;
+  endfunction
+
   // One-step grandmaster: twoStepFlag clear, the Follow_Up information TLV in the Sync, and the
   // origin written into the frame as its SFD leaves
   task automatic send_one_step(int seq, longint negative_ns);
@@ -190,6 +201,7 @@ module wc_node
     f.seq = seq;
     f.log_interval = 8'hF9;
     f.rate_offset = sync_rate_offset;
+    set_time_base(f);
     frame = build_frame(f, mac);
     phy.stamp_epoch = epoch;
     id = phy.send(frame);
@@ -240,6 +252,7 @@ module wc_node
     f.msg_type = T_FOLLOW_UP;
     f.flags = 0;
     set_timestamp(f, last_origin, negative_ns);
+    set_time_base(f);
     frame = build_frame(f, mac);
     transmit(frame, launch);
     if (follow_up_mode == 2) begin

@@ -652,6 +652,67 @@ module tb_wc_chain;
     finish(scaled(3, 5) * 18);
   endtask
 
+  // The grandmaster changes gmTimeBaseIndicator, lastGmPhaseChange and scaledLastGmFreqChange
+  // at every Sync, while the MAC of one master port of A holds its frames across two or three
+  // Syncs, either taking them with its line stopped or with tready low, and then lets them go.
+  // The port sends the first Sync it held, and the newest one, each with its own Follow_Up and
+  // its own upstream's values. A Sync in between was replaced while its flag waited.
+  int time_base_serial = 0;
+
+  task automatic next_time_base();
+    time_base_serial++;
+    `GM.sync_time_base = 16'h100 + time_base_serial;
+    `GM.sync_phase_change = {32'($urandom), 32'($urandom), 32'($urandom)};
+    `GM.sync_freq_change = int'($urandom);
+  endtask
+
+  task automatic test_held_sync();
+    int rounds = scaled(4, 8);
+    real delay = cable_delay[0][GM_PORT] + 0.5 * cable_asymmetry[0][GM_PORT];
+    int syncs = 0;
+    bring_up(15.0, -25.0, 0);
+    start_syncs();
+    for (int k = 0; k < rounds; k++) begin
+      int p = k % 2 == 0 ? 9 : 4;
+      int held = (k / 2) % 2 == (k % 2) ? 2 : 3;
+      bit line_held = k % 4 < 2;
+      real start, release_at;
+      next_time_base();
+      `GM.send_sync();
+      syncs++;
+      #20us;
+      start = $realtime;
+      if (line_held) a.set_port_enable_tx(p, 0);
+      else a.set_mac(p, 0, 0, 2);
+      for (int j = 0; j < held; j++) begin
+        next_time_base();
+        `GM.send_sync();
+        syncs++;
+        if (j + 1 < held) #10us;
+      end
+      // Released once the last upstream Follow_Up has paired at A
+      #(delay + 1500.0);
+      release_at = $realtime;
+      sb.allow_replace(0, p, start, release_at);
+      if (line_held) a.set_port_enable_tx(p, 1);
+      else a.set_mac(p, 100, 0, 2);
+      $display("[tb] port %0d of A held %s across %0d Syncs from %0.1f to %0.1f us", p,
+               line_held ? "its line" : "tready low", held, start / 1000.0, release_at / 1000.0);
+      #30us;
+      check(domain_syncs_after(p, 0, start) == 2,
+            $sformatf("port %0d of A sent %0d Syncs for the %0d it held, the first and the newest expected", p,
+                      domain_syncs_after(p, 0, start), held));
+      check(domain_syncs_after(p, 0, release_at) == domain_syncs_after(p, 0, start),
+            $sformatf("port %0d of A sent a Sync while its MAC held its frames", p));
+    end
+    `GM.sync_time_base = 0;
+    `GM.sync_phase_change = '0;
+    `GM.sync_freq_change = 0;
+    run_syncs(2, 50us);
+    syncs += 2;
+    finish(syncs * 18 - rounds * 2);
+  endtask
+
   // Review case 4: peer delay with domain 0 disabled and domains 1 to 3 enabled
   task automatic test_domain0_off();
     bring_up(-40.0, 40.0, 0);
@@ -684,6 +745,57 @@ module tb_wc_chain;
       if (a.m_axis_tvalid[p] && a.m_axis_tready[p] && a.m_axis_tlast[p]
           && a.m_axis_tuser[p][7:5] == 3'(wc_pkg::TXK_SYNC))
         sync_tlast[0][p] = $realtime;
+  end
+
+  // Domain, sequenceId and first offer of every Sync frame the MACs take, for the model to pair
+  // a Sync that a MAC held with the upstream Sync it was built for. The domain is byte 18 of the
+  // frame and the sequenceId bytes 44 and 45, in beats 2 and 5 of the stream.
+  for (genvar i = 0; i < 2; i++) begin : takes
+    for (genvar p = 0; p < NP; p++) begin : port
+      int beat = 0;
+      int domain = 0;
+      int seq = 0;
+      bit offering = 0;
+      real offered = 0.0;
+      logic clk, rst_n, tvalid, tready, tlast;
+      logic [63:0] tdata;
+      logic [7:0] tuser;
+      if (i == 0) begin : from_a
+        assign clk = a.core_clk;
+        assign rst_n = a.rst_n;
+        assign tvalid = a.m_axis_tvalid[p];
+        assign tready = a.m_axis_tready[p];
+        assign tlast = a.m_axis_tlast[p];
+        assign tdata = a.m_axis_tdata[p];
+        assign tuser = a.m_axis_tuser[p];
+      end else begin : from_b
+        assign clk = b.core_clk;
+        assign rst_n = b.rst_n;
+        assign tvalid = b.m_axis_tvalid[p];
+        assign tready = b.m_axis_tready[p];
+        assign tlast = b.m_axis_tlast[p];
+        assign tdata = b.m_axis_tdata[p];
+        assign tuser = b.m_axis_tuser[p];
+      end
+      always @(posedge clk)
+        if (!rst_n) begin
+          beat = 0;
+          offering = 0;
+        end else begin
+          if (tvalid && !offering) begin
+            offering = 1;
+            offered = $realtime;
+          end
+          if (tvalid && tready) begin
+            if (beat == 2) domain = tdata[23:16];
+            if (beat == 5) seq = {tdata[39:32], tdata[47:40]};
+            if (tlast && beat >= 5 && tuser[7:5] == 3'(wc_pkg::TXK_SYNC) && sb != null)
+              sb.sync_taken(i, p, domain, seq, offered);
+            beat = tlast ? 0 : beat + 1;
+            offering = !tlast;
+          end
+        end
+    end
   end
 
   function automatic bit last_is_sync(ref wire_frame frames[$]);
@@ -1664,7 +1776,6 @@ module tb_wc_chain;
     real start;
     wait_chain_domains();
     start = $realtime;
-    sb.check_every_follow_up = 1;
     sb.log_syncs = 1;
     sb.sync_log.delete();
     for (int p = 4; p < NP; p++) if (p != CHAIN_PORT) partner_background[0][p] = 1;
@@ -1722,7 +1833,6 @@ module tb_wc_chain;
     sb.log_syncs = 0;
     sb.sync_log.delete();
     case_end(rounds * 36);
-    sb.check_every_follow_up = 0;
   endtask
 
   // Fixed-seed generator of the write instants, so that they do not depend on the cases before
@@ -1748,7 +1858,6 @@ module tb_wc_chain;
     int writes = 0;
     bit writing = 1;
     wait_chain_domains();
-    sb.check_every_follow_up = 1;
     sb.one_step_write(0, one_step_now(), $realtime);
     fork
       while (writing) begin
@@ -1772,7 +1881,6 @@ module tb_wc_chain;
     sb.one_step_write(0, one_step_a, $realtime);
     #30us;
     case_end(rounds * 36);
-    sb.check_every_follow_up = 0;
     sb.one_step_change_time[0].delete();
     sb.one_step_change_mask[0].delete();
   endtask
@@ -1806,6 +1914,7 @@ module tb_wc_chain;
       "reset_xgmii_tx": port_half_reset(9, 0);
       "axis_cut": test_axis_cut();
       "cpl_early": test_cpl_early();
+      "held_sync": test_held_sync();
       "reset_core": test_reset_core();
       default: $fatal(1, "unknown case %s", name);
     endcase
@@ -1814,7 +1923,7 @@ module tb_wc_chain;
   // Two-step chain tests in turn after one bring-up. The core reset of B comes last.
   task automatic test_chain_cases();
     string names[$] = '{"e2e", "latency", "fup_corner", "two_responders", "sync_behind_frame",
-                        "master_down", "rx_burst", "cpl_early", "link_down", "axis_cut",
+                        "master_down", "rx_burst", "cpl_early", "held_sync", "link_down", "axis_cut",
                         "reset_gmii_rx", "reset_gmii_tx", "reset_xgmii_rx", "reset_xgmii_tx",
                         "reset_core"};
     shared_run = 1;
@@ -1957,6 +2066,7 @@ module tb_wc_chain;
       "reset_xgmii_tx": port_half_reset(9, 0);
       "axis_cut": test_axis_cut();
       "cpl_early": test_cpl_early();
+      "held_sync": test_held_sync();
       "domain0_off": test_domain0_off();
       "onestep_suite": test_onestep_cases("");
       "chain_suite": test_chain_cases();
