@@ -95,7 +95,7 @@ sequencer
   domain (both with the slave port in ``tmr_set.port``);
 - starts an ingress job, which converts ``rx.rx_ts`` with ``ALU_CONV`` and
   ``b`` = ``regs.ingress_latency[port]`` sign-extended, and writes the result
-  to the ingress word of the Sync's bank (see Context words);
+  to word 1 of the relay's bank (see Relay banks);
 - marks every port of the mask *sent* in the relay records of the domain.
 
 ``wc_msg`` gives each port its own sequenceId and returns a report for each
@@ -112,12 +112,12 @@ one-step and carries its own correction (see One-step transmit).
 A Follow_Up from the slave port whose sequenceId equals the held Sync's pairs
 with it. The sequencer waits until the ingress job of that Sync has written
 its result, then has the context loader drain the loaded context, copies word 0
-of the message into the loaded context and writes domain word 0 from there. When
-that write is taken, the message is taken too, the rest of the context is loaded
-from it, ``TMR_FUP_TIMEOUT`` is stopped and a Follow_Up job starts. That job looks up the slave
-port, forms the per-domain terms and writes them to domain word 2, then writes
-them with the origin and the upstream sequenceId to the terms word of the
-Sync's bank. The servo sample is given one cycle before the first write is
+of the message into the loaded context and writes it from there to domain word
+0 and to word 0 of the relay's bank. When both writes are taken, the message is
+taken too, the rest of the context is loaded from it, ``TMR_FUP_TIMEOUT`` is
+stopped and a Follow_Up job starts. That job looks up the slave port, forms the
+per-domain terms and writes them to domain word 2, then to word 1 of the
+relay's bank. The servo sample is given one cycle before the first write is
 requested, and the terms count as ready when the second is taken. From then on, stamped records
 of the domain are read back one per cycle into port jobs, and later reports go
 straight to the computation. A port therefore gets its Follow_Up whether its
@@ -131,45 +131,75 @@ directly. Each of the three ports gets exactly one Follow_Up.
 Consecutive Syncs
 -----------------
 
-A domain can run two relays at once: the *current* relay of the held Sync and
-the *previous* relay of the paired Sync before it. When a Sync is taken while
-the held Sync is paired, the relays of the paired Sync go on as the previous
-relay, and the relay that was previous until then ends. A port whose report of
-the paired Sync returns late, or whose Follow_Up is still being computed, thus
-gets its Follow_Up whenever the report returns and whenever the next Sync
-arrives. For example, port 9 holds Sync A in its MAC when Sync B is taken. A
-becomes the previous relay. When A's report returns, before or after B pairs,
-port 9 gets A's Follow_Up with A's ``ref_id`` and values, and then B's own.
+A domain takes the next Sync while Follow_Ups of the paired Syncs before it
+are still owed. Each relay keeps its own context words in a relay bank, so a
+port whose report returns late, or whose Follow_Up is still being computed,
+gets that Follow_Up with the values of its own Sync, however many Syncs have
+been taken since. For example, port 9 holds Sync A in its MAC while Syncs B
+and C are taken and paired. When A's report returns, port 9 gets A's
+Follow_Up with A's ``ref_id``, origin and Follow_Up information TLV, and
+then C and C's Follow_Up. B never leaves port 9, because B's Sync waited in
+``wc_msg`` behind A and C's request replaced it (transmit specification,
+Replacement and withdrawal), so port 9 owes no Follow_Up for B.
 
-The previous relay ends when the Sync after the next one is taken, at the Sync
-receipt timeout, and at a slave-port or grandmaster change. A report of it
-that returns later is ignored, so the port gets no Follow_Up. A Follow_Up
-timeout of the held Sync leaves the previous relay alone. Only a paired Sync
-becomes the previous relay. A held Sync that a new one replaces is abandoned as
-before (see Pairing), and the previous relay ends with it.
+Relay banks
+~~~~~~~~~~~
 
-Each new relay advances the two-bit generation of its domain, so the previous
-relay has the generation before the current one. The low bit of the generation
-picks the relay's bank in the context RAM, its own ingress word and terms word
-(see Context words). The previous relay keeps, in flops, a *sent* bit per port
-and domain and its upstream sequenceId per domain. A report is taken for it
-when its ``ref_id`` equals that sequenceId and the port's bit is set, and the
-bit is then cleared. A busy record is held by a running port job, which simply
-goes on. The previous relay never has a stamped record, because both relays
-stamp into the same egress record word of a port. The sequencer therefore
-takes a Sync after a paired one only once the paired Sync's terms are written
-and none of its egress records is stamped, being written or waiting to be read
-back, which is at most a few tens of cycles after the terms. Later, a port job
-of the previous relay that finds the loaded context not its own waits in its
-slot without stamping, and the loader reloads the previous relay's two words
-for it. That reload comes before any other, because the waiting jobs hold
-their slots.
+Each domain has 16 relay banks of two words at ``ctx_relay_addr(d, b, w)``
+(256 + {d, b, w}). The bank is the identity of a relay. The domain's
+generation is the bank of its current relay, every job and relay record
+carries it, and every Follow_Up request names it in the ``bank`` field of its
+body, so that ``wc_msg`` takes the Follow_Up information TLV from word 0 of
+that bank. At each new relay and at each clearing of a domain, the new
+generation is the next bank, counting up from the current one and wrapping,
+that nothing of the domain refers to: no old-relay entry, no job and not the
+loaded context. A free bank always exists. A domain has at most nine
+old-relay entries while it has a slave port (ten as grandmaster, one per
+master port), three jobs and the loaded context, so with the current relay at
+most 15 of the 16 banks are in use.
 
-A one-step prepare of the relay that becomes the previous one ends without a
+Old-relay entries
+~~~~~~~~~~~~~~~~~
+
+Besides its record of the current relay (see Relay records), each port and
+domain has one *old-relay entry*: a valid bit, the bank of the relay and its
+upstream sequenceId. When a Sync is taken while the held Sync is paired, and
+at each origination, a port whose current record is *sent* moves it into
+its entry if the entry is empty. If the entry already holds an older relay,
+that relay's Sync is still in flight in ``wc_msg``, which keeps one Sync of a
+port and domain in flight, and the Sync of the current record still waits
+behind it there. The new Sync request replaces that waiting Sync, so the
+entry is kept and the current record is dropped. A *busy* record is held by a
+running port job, which simply goes on under its own bank.
+
+A report whose port record is *sent* and whose ``ref_id`` equals the held
+sequenceId goes to the current relay, as under Normal operation. Otherwise,
+if the port's entry is valid and its sequenceId equals the ``ref_id``, the
+report starts a port job of the entry's bank and the entry is emptied. Any
+other report is ignored.
+
+An entry survives the replacement or abandonment of the held Sync and a
+Follow_Up timeout. A clearing of the domain (Sync receipt timeout,
+slave-port or grandmaster change, ``gm_self`` falling) ends every relay of
+the domain and empties all its entries, and a port that stops being an
+eligible master empties its own. Only a paired Sync or an origination leaves
+entries behind. A held Sync that a new one replaces is abandoned as before
+(see Pairing).
+
+No relay other than the current one ever has a stamped record, because every
+relay stamps into the same egress record word of a port. The sequencer
+therefore takes a Sync after a paired one only once the paired Sync's terms
+are written and none of its egress records is stamped, being written or
+waiting to be read back, which is at most a few tens of cycles after the
+terms. From then on, a port job whose relay is not the loaded one waits in
+its slot without stamping, and the loader reloads the two words of that
+relay's bank for it (see Meeting requests).
+
+A one-step prepare of the relay that stops being current ends without a
 request, and the records that waited for it become idle, as at any clearing
-(see One-step transmit). The Follow_Up guard of ``wc_msg`` takes the Follow_Up
-of either of the last two Syncs that a port sent two-step in a domain (see the
-transmit specification, Follow_Up guard).
+(see One-step transmit). The Follow_Up guard of ``wc_msg`` takes the
+Follow_Up of either of the last two Syncs that a port sent two-step in a
+domain (see the transmit specification, Follow_Up guard).
 
 Follow_Up computation
 ---------------------
@@ -234,9 +264,9 @@ The additive form needs no multiply and makes ``r`` exact.
 
 The Follow_Up request carries ``origin`` = preciseOriginTimestamp of the
 upstream Follow_Up, ``correction`` = ``correction_m``, ``rate_offset`` = ``r``,
-``sequence_id`` = the sequenceId of the Sync sent on port m, ``ref_id`` = the
-upstream sequenceId and ``port_mask`` = port m only. The correctionField of a
-received two-step Sync is not used.
+``sequence_id`` = the sequenceId of the Sync sent on port m, ``bank`` = the
+relay's bank, ``ref_id`` = the upstream sequenceId and ``port_mask`` = port m
+only. The correctionField of a received two-step Sync is not used.
 
 Servo sample
 ------------
@@ -260,8 +290,8 @@ A one-step Sync without the TLV is taken with ``c`` = 0 and zero TLV fields,
 as dispatch delivers them.
 
 The sequencer looks at a one-step Sync twice, because the pairing needs the
-ingress time in domain word 1 and the message must stay on offer until its
-fields are written to domain word 0.
+ingress time in its relay bank and the message must stay on offer until its
+fields are written to both copies of word 0.
 
 #. The first look is a Sync: the same queue pushes, timer starts, ingress job
    and relay records as for a two-step Sync, and the domain is marked as
@@ -270,7 +300,7 @@ fields are written to domain word 0.
    offered, with the domain marked, the Sync held and the same sequenceId. It
    is the pairing of that Sync, with every rule of a pairing Follow_Up: it
    waits for the ingress job, it may be withdrawn by dispatch, and the message
-   is taken when the write of word 0 is taken. The Follow_Up timer is stopped
+   is taken when both writes of word 0 are taken. The Follow_Up timer is stopped
    there.
 
 A one-step Sync whose sequenceId equals the held one of a one-step relay is
@@ -478,14 +508,15 @@ before received messages, when a job slot is free, the request queue has
 room, no Follow_Up of the domain is being offered and the last origination can
 be handed over as a paired Sync can. In that step it
 
-- starts a new relay as a new Sync does (generation, records, previous relay),
+- starts a new relay as a new Sync does (bank, records, old-relay entries),
 - counts the domain's held sequenceId up by one and uses it as the ``ref_id``
   of the origination,
 - queues one Sync request with ``port_mask`` set for every eligible master
   port with ``one_step_enable`` clear and marks those records *sent*, and sets
   the records of the eligible one-step ports *busy* to wait for the prepare,
-- starts a job that writes domain word 0 with the Follow_Up information TLV
-  of a grandmaster and the ``ref_id`` in bits 239:224.
+- starts a job that writes domain word 0 and word 0 of the new relay's bank
+  with the Follow_Up information TLV of a grandmaster and the ``ref_id`` in
+  bits 239:224.
 
 The TLV fields are zero. The standard's grandmaster takes gmTimeBaseIndicator,
 lastGmPhaseChange and scaledLastGmFreqChange from its ClockSource entity,
@@ -507,11 +538,10 @@ loader takes the domain. For a domain without a slave port the loader reads
 no context words. In the cycle the jobs of the old context have drained, it
 copies ``anchor[d]`` into the loaded context: ``Al`` into the ingress
 register, ``Ar`` into the rate register, and ``Ad`` into the origin register
-with its fraction in the base register. In the same cycle it copies the
-ref_id of the origination it loads into the sequenceId register, which is the
-domain's held sequenceId for the current relay and its previous one for the
-previous relay. All three anchor fields come from one cycle, so
-they always describe one line, even when ``wc_vclk`` moves the anchor while
+with its fraction in the base register. In the same cycle it sets the
+sequenceId register to the ref_id of the origination it loads, whether that
+is the current relay or an older one. All three anchor fields come from one
+cycle, so they always describe one line, even when ``wc_vclk`` moves the anchor while
 the Follow_Ups are computed. With the names of the domain clocks
 specification, the job then computes
 
@@ -526,10 +556,10 @@ and requests the Follow_Up with ``origin`` = the seconds and nanoseconds of
 ``D``, ``correction`` = the fraction of ``D`` (0 to 65535, in ns x 2^16),
 ``rate_offset`` = ``Ar`` of the loaded context, ``sequence_id`` = the
 sequenceId of the Sync sent on port
-m, and ``ref_id`` = the ref_id of the origination. The request waits until the
-write of domain word 0 has been taken, so ``wc_msg`` always builds it with the
-grandmaster's TLV. A TDIFF or TSUM that overflows ends the job with no
-Follow_Up. This happens only when the anchor lies seconds away from the
+m, ``ref_id`` = the ref_id of the origination and ``bank`` = the relay's bank.
+The request waits until both writes of word 0 have been taken, so ``wc_msg``
+always builds it with the grandmaster's TLV. A TDIFF or TSUM that overflows
+ends the job with no Follow_Up. This happens only when the anchor lies seconds away from the
 egress time, which the periodic re-anchoring of the servo rules out.
 
 For example, with ``Al`` = 100.000000000 s, ``Ad`` = 5000.000000000 s,
@@ -568,7 +598,7 @@ and ``c0``::
    step = MUL(increment, 2^30 + (Ar >>> 11), 30)
    lane = MUL(4 x LANE_STEP_SCALED, 2^30 + (Ar >>> 11), 30)
 
-Once the origination's own write of domain word 0 has been taken, it writes
+Once the origination's own writes of word 0 have been taken, it writes
 the two words that ``wc_msg`` builds the frame from, each as a whole word:
 
 .. list-table::
@@ -603,7 +633,8 @@ report with ``two_step`` set gets the originated Follow_Up of a two-step port.
 Context words
 -------------
 
-All writes are whole 256-bit words. Unlisted bits are written as zero.
+All writes are whole 256-bit words. Unlisted bits are written as zero. Word 0
+of a relay bank has the layout of domain word 0.
 
 .. list-table::
    :header-rows: 1
@@ -612,11 +643,13 @@ All writes are whole 256-bit words. Unlisted bits are written as zero.
      - Bits
      - Contents
      - Written
-   * - ``ctx_domain_addr(d, 0)``
+   * - ``ctx_domain_addr(d, 0)``, ``ctx_relay_addr(d, b, 0)``
      - [15:0]
      - gmTimeBaseIndicator
-     - on pairing, and with the TLV fields zero at each origination, read by
-       ``wc_msg`` for the Follow_Up information TLV
+     - both on pairing with the same data, and with the TLV fields zero at
+       each origination. ``wc_msg`` reads domain word 0 for one-step frames
+       and bank word 0 for the Follow_Up information TLV of the bank's
+       Follow_Ups. The loader reads bank word 0
    * -
      - [111:16]
      - lastGmPhaseChange
@@ -633,34 +666,29 @@ All writes are whole 256-bit words. Unlisted bits are written as zero.
      - [239:224]
      - upstream sequenceId, or the ref_id of an origination
      -
-   * - ``ctx_domain_addr(d, 1)``, ``ctx_domain_addr(d, 3)``
-     - [93:0], [109:94]
-     - ingress time ``i`` (``wc_time_t``), Sync sequenceId
-     - by the ingress job, word 1 in bank 0 and word 3 in bank 1
    * - ``ctx_domain_addr(d, 2)``
      - [63:0], [95:64]
      - ``base``, ``r``
      - by the Follow_Up job, read by ``wc_msg`` for one-step frames
-   * - 232 + 2d + bank
-     - [63:0], [95:64]
-     - ``base``, ``r``
-     - by the Follow_Up job after word 2, read by the loader
-   * -
-     - [175:96], [191:176]
-     - preciseOriginTimestamp, upstream sequenceId
-     -
+   * - ``ctx_relay_addr(d, b, 1)``
+     - all
+     - ingress time ``i`` (``wc_time_t``) and Sync sequenceId, then also
+       ``base`` and ``r``
+     - by the ingress job, then again by the Follow_Up job after domain word
+       2, read by the loader
    * - ``ctx_pd_addr(p, d, 2)``
-     - [93:0], [109:94], [111:110]
+     - [93:0], [109:94], [113:110]
      - egress time, sequenceId of the Sync sent on p, record generation
      - by a port job before the current relay's terms are ready
 
-The bank of a relay is the low bit of its generation. A reload reads the
-ingress word and the terms word of the relay's bank, so words 0 and 2, which
-every pairing rewrites for ``wc_msg``, are never read back. As grandmaster, the
-one-step prepare also writes words 0 and 2 as listed under One-step
-origination. Each word is
-written by one step of one domain's processing, which is ordered by the
-sequencer and the loader, so no word is ever read and written back.
+Word 1 of a bank belongs to ``wc_sync`` alone, and its layout is the unit's
+own. A reload reads the two words of the relay's bank, so domain words 0 and
+2, which every pairing rewrites for ``wc_msg``, are never read back. Domain
+words 1 and 3 and words 232 to 239 are not used. As grandmaster, the one-step
+prepare also writes domain words 0 and 2 as listed under One-step
+origination. Each word is written by one step of one domain's processing,
+which is ordered by the sequencer and the loader, so no word is ever read and
+written back.
 
 Pairing
 -------
@@ -697,7 +725,7 @@ modulo 2^16, where a delta with bit 15 set means older.
 
 A new Sync replaces a held one that has no Follow_Up yet. The older Sync is
 counted with ``RSN_REPLACED`` and its relays are abandoned. A paired Sync is
-not replaced: its relays go on as the previous relay (see Consecutive Syncs).
+not replaced: its relays go on as older relays (see Consecutive Syncs).
 
 Timeouts and state changes
 --------------------------
@@ -714,9 +742,9 @@ Lower domains come first within each kind.
    * - ``TMR_FUP_TIMEOUT`` while held
      - The Sync is abandoned: no Follow_Up for any of its relays, counted as
        ``RSN_FUP_TIMEOUT`` on the Sync. Syncs already requested are not withdrawn.
-       The previous relay goes on. The event is ignored in any other state.
+       Older relays go on. The event is ignored in any other state.
    * - ``TMR_SYNC_RX_TIMEOUT``
-     - Held state cleared, current and previous relays of the domain ended, one withdrawal
+     - Held state cleared, every relay of the domain ended, one withdrawal
        (``cancel`` = 1, ``TXK_SYNC``, ``port_mask`` = every port whose role is
        ``ROLE_MASTER``) when that mask is not empty, ``RSN_SYNC_TIMEOUT`` counted,
        ``irq_set[IRQ_SYNC_TIMEOUT]`` and ``sync_timeout[d]`` pulsed. If a Sync was held, its
@@ -730,9 +758,10 @@ Lower domains come first within each kind.
        a Sync was held, and the receipt timer of the old slave port is stopped
        when the slave port changed.
    * - a port stops being an eligible master (link down, not asCapable, other role)
-     - Only that port's record in each domain is cleared. Its pending Follow_Up
-       is not sent, even when the port is eligible again before its port job
-       would have requested it, and the other master ports are not affected.
+     - Only that port's record and old-relay entry in each domain are
+       cleared. Its pending Follow_Up is not sent, even when the port is
+       eligible again before its port job would have requested it, and the
+       other master ports are not affected.
 
 A timer start or stop from the sequencer waits in the timer queue until
 ``wc_msg`` takes it, and a timer event of the old deadline can come in that
@@ -746,17 +775,16 @@ dropped, and B's restart sets the next deadline once it is taken. This holds
 because ``wc_msg`` raises no event of a deadline after it has taken the start
 or stop that replaces it.
 
-A relay ends when it is cleared, and the previous relay also ends when a new
-one follows. Reports and jobs of an ended relay are then stale. Each job has a
-stale flag, set when the relay of its generation ends after the job started,
-when its port stops being an eligible master, or, while its relay is current,
-when its port's record is no longer *busy*. A stale job is dropped at its next
-check of the flag and its record state. The flag keeps a port's loss for a job
-whose relay then becomes the previous one, because the port's record belongs
-to the new relay from then on. For example, Sync B's port job for port 2
-waits for the ALU when port 2 goes down for four cycles, which clears the
-record. Sync C is then taken and B becomes the previous relay, but the job is
-already stale, so port 2 gets no Follow_Up for B.
+A relay ends when its domain is cleared. Reports and jobs of an ended relay
+are then stale. Each job has a stale flag, set when the relay of its bank ends
+after the job started, when its port stops being an eligible master, or, while
+its relay is current, when its port's record is no longer *busy*. A stale
+job is dropped at its next check of the flag and its record state. The flag
+keeps a port's loss for a job whose relay then stops being current, because
+the port's record belongs to the new relay from then on. For example, Sync B's port job for port 2 waits for the ALU when
+port 2 goes down for four cycles, which clears the record. Sync C is then
+taken and B becomes an older relay, but the job is already stale, so port 2
+gets no Follow_Up for B.
 
 A stale job also raises no new context write. An ingress or port job that
 waits for the context port when its domain is cleared leaves without writing,
@@ -770,22 +798,23 @@ on the port (raised, and held until ``ctx_ready``) is finished. That write was
 raised before the clearing, and the port takes nothing else until it is taken,
 so it always lands before any write of the new Sync.
 
-The two-bit generation of the domain advances with each new relay and each
-clearing, but not at a Follow_Up timeout, so the previous relay always has the
-generation before the current one. It is written into relay records, but it
-does not decide staleness alone because it wraps after four clearings. A
-port job held on the context port across four clearings would then look
-current again. Its record write could mark *stamped* a record that a record
-job had just taken, a second record job would start on it, and both would read
-the same egress record and send two Follow_Ups for one relayed Sync.
+The generation of the domain (the bank of its current relay) changes with
+each new relay and each clearing, but not at a Follow_Up timeout. It is
+written into relay records. Staleness is decided by the stale flag, and the
+bank choice adds to it: a new relay never takes the bank of a job of its
+domain, so a port job held on the context port across any number of
+clearings never finds its own bank current again. Otherwise its record write
+could mark *stamped* a record that a record job had just taken, a second
+record job would start on it, and both would read the same egress record and
+send two Follow_Ups for one relayed Sync.
 
 Withdrawn offers
 ----------------
 
 Dispatch may withdraw a Follow_Up that has waited four cycles and put another
 message on the bus. A pairing therefore needs its Follow_Up offered in every
-cycle from the decision until the write of word 0 is taken, and nothing of the
-pairing happens before that cycle. Word 0 is copied into the loaded context
+cycle from the decision until both writes of word 0 are taken, and nothing of
+the pairing happens before that cycle. Word 0 is copied into the loaded context
 when the loader has drained (the TLV fields go into the ingress and base
 fields, which the pairing reloads anyway), so a raised write never depends on
 ``rx``.
@@ -795,12 +824,12 @@ fields, which the pairing reloads anyway), so a raised write never depends on
 
    * - Offer withdrawn
      - Effect
-   * - while the loader drains, or before the write of word 0 is raised
+   * - while the loader drains, or before the first write of word 0 is raised
      - The pairing is abandoned with no effect.
-   * - after the write of word 0 is raised
-     - The write is held unchanged until ``ctx_ready``, then the pairing is
-       dropped. Word 0 holds the fields of this Follow_Up, which the next
-       pairing of the domain writes again.
+   * - after a write of word 0 is raised
+     - That write is held unchanged until ``ctx_ready``, then the pairing is
+       dropped. The word written holds the fields of this Follow_Up, which
+       the next pairing of the domain writes again.
 
 The Follow_Up is classified again when it comes back. The loader stays drained
 after an abandoned pairing until a reload needs it, so the returning Follow_Up
@@ -813,7 +842,7 @@ Relay records
 -------------
 
 Each port and domain has a two-bit record state of the current relay in flops,
-and a *sent* bit of the previous relay.
+and an old-relay entry (see Consecutive Syncs).
 
 .. list-table::
    :header-rows: 1
@@ -830,9 +859,10 @@ and a *sent* bit of the previous relay.
    * - stamped
      - egress time written to the record, Follow_Up terms awaited
 
-Only a report that finds its record (or the previous relay's bit) *sent* and
-the matching ``ref_id`` is used, so a second report for the same Sync and
-port, or a report of a Sync older than the previous relay, makes no Follow_Up.
+A report is used only when it finds its record *sent* with the held
+sequenceId as ``ref_id``, or the port's old-relay entry valid with its
+sequenceId as ``ref_id``. A report that matches neither is ignored, so a
+second report for the same Sync and port makes no Follow_Up.
 A record leaves *busy* for idle when its Follow_Up request is taken, which is
 the only way a Follow_Up is sent.
 
@@ -847,10 +877,6 @@ relay before the port's Follow_Up request is raised:
   the domain, or, for an originated Sync, ``gm_self`` falling;
 - the Follow_Up timeout of the Sync, or a newer Sync that replaces it while
   it is held;
-- for a paired Sync, the Sync after the next one, or a newer Sync that
-  replaces the next one while that is held (for example, upstream loses C's
-  Follow_Up and D replaces C, so a late two-step report of B gets no
-  Follow_Up);
 - the port stops being an eligible master, even for a few cycles;
 - the TDIFF or TSUM of the port's Follow_Up overflows.
 
@@ -863,41 +889,51 @@ Transmit requests of all domains leave in this order: queued Sync requests and
 withdrawals first, in the order of their events (a two-entry queue), then
 Follow_Ups of the job slots in slot order from a turn. A request is held until
 ``tx_ready`` and nothing is dropped. The ``ref_id`` of a job's request, and
-the upstream fields of a relayed Follow_Up, come from the loaded context,
-which the loader does not change while a job offers a request. When the queue
-is full, the sequencer stops taking messages and events until it drains. Timer
-events and ``gm_change`` pulses are latched per domain while the sequencer
-waits.
+the upstream fields of a relayed Follow_Up, come from the loaded context of
+the job's relay, which the loader does not change while a job offers a
+request. When the queue is full, the sequencer stops taking messages and
+events until it drains. Timer events and ``gm_change`` pulses are latched per
+domain while the sequencer waits.
 
-``wc_msg`` hands a Follow_Up back while the Follow_Up before it on the same
-port and domain is still pending there or being built. The job then keeps its
-Follow_Up and the channel is free again in the next cycle. The turn moves to
-the slot after that job, so every other job that wants to send is offered
-before it offers again, and one waiting port does not hold the others. For
-example, with slot 0 waiting for port 5 and slots 1 and 2 holding Follow_Ups of
-ports 2 and 7, the channel offers slot 1, then slot 2, and only then slot 0
-again. The turn starts at slot 0 after reset and moves only at a hand-back.
-The waiting job changes nothing else. Its request is built at every offer as
-it is while held by ``tx_ready``, and a port that goes down has the next offer
-refused by ``wc_msg``, which ends the job as a take does. The job keeps the
-loaded context while it waits, so jobs of another relay wait for the loader
-meanwhile.
+``wc_msg`` hands a Follow_Up back when two Follow_Ups of the same port and
+domain already wait there (transmit specification, Replacement and
+withdrawal). The job then keeps its Follow_Up and the channel is free again
+in the next cycle. The turn moves to the slot after that job, so every other
+job that wants to send is offered before it offers again, and one waiting
+port does not hold the others. For example, with slot 0 waiting for port 5
+and slots 1 and 2 holding Follow_Ups of ports 2 and 7, the channel offers
+slot 1, then slot 2, and only then slot 0 again. The turn starts at slot 0
+after reset and moves only at a hand-back. A port that goes down has the next
+offer refused by ``wc_msg``, which ends the job as a take does.
+
+A job whose Follow_Up was handed back no longer uses the loaded context, so
+the loader may pair a Follow_Up of any domain or reload another relay
+meanwhile. Before it offers again, the job needs its own relay loaded and
+ready. Otherwise it waits in its slot, as any job of a relay that is not
+loaded does, until the loader reloads its bank. The reloaded words give the
+same ``ref_id`` and upstream fields, so the request is offered again
+unchanged. For example, port 8's MAC stops taking frames while two
+Follow_Ups of domain 0 wait for it in ``wc_msg``, so the Follow_Up of Sync B
+of domain 0 for port 8 is handed back. Sync C of domain 1 then pairs, and its
+Follow_Ups go out on every other master port while B's job waits. Once port 8
+takes frames again, B's job offers again, after a reload of B's bank if C's
+context is still loaded.
 
 Counter events wait in a two-entry queue and timer starts and stops in a
 four-entry queue. A sequencer step is taken only when the queues have room for all that
-the step pushes. Context requests are served in this order: the pairing write
-of word 0, loader reads, then job slots. The loader switches the loaded
-context to another relay only after every job that uses the context has
-finished. While it loads, port jobs of the current relay stamp their records
-instead of computing, and those of the previous relay wait.
+the step pushes. Context requests are served in this order: the pairing
+writes of word 0, loader reads, then job slots. The loader switches the
+loaded context to another relay only after every job that uses the context
+has finished. While it loads, port jobs of the current relay stamp their
+records instead of computing, and those of other relays wait.
 A reload whose last word returns in the cycle where its relay ends (a
-clearing, or, for the previous relay, a new Sync) leaves the context not
-ready. The relay's end has not yet moved the domain's generation in that
-cycle, so the context would otherwise be marked ready for a relay that is
-gone. Jobs started from it would be stale at once, and record jobs would leave
-their records *busy*. For example, the loader reloads Sync A's context for a
-late report of A while Sync C is current, and its last word returns in the
-cycle where Sync D is taken. A's relay ends there, so the context stays not
+clearing of its domain) leaves the context not ready. The relay's end has not
+yet moved the domain's generation in that cycle, so the context would
+otherwise be marked ready for a relay that is gone. Jobs started from it
+would be stale at once, and record jobs would leave their records *busy*. For
+example, the loader reloads Sync A's bank for a late report of A while Sync C
+is current, and its last word returns in the cycle where a Sync receipt
+timeout clears the domain. A's relay ends there, so the context stays not
 ready, and A's waiting port job leaves as stale.
 
 Reset
@@ -975,18 +1011,10 @@ Limits
 - A grandmaster domain sends at the sync interval of its lowest eligible
   master port. A master port whose own log sync interval differs still gets
   every Sync of the domain, at that pace.
-- The write of domain word 0 at an origination also changes the TLV of
-  relayed Follow_Ups of the old grandmaster that ``wc_msg`` has taken but not
-  yet built. Those exist only for the few microseconds after ``gm_self``
-  rises.
 - The lookup's ``valid`` bit is not checked, because a port without a
   measurement is not asCapable and so is never a slave port.
 - The relay assumes ``|c|``, ``|n|`` below 2^31. Outside ±976 ppm the
   outgoing offset saturates as stated.
-- A Follow_Up of the previous relay that ``wc_msg`` builds after the next
-  Sync has paired carries the Follow_Up information TLV fields of domain word
-  0, which are by then those of the next Sync. They differ only when the
-  grandmaster changes its time base or frequency between the two Syncs.
 
 Verification
 ------------
@@ -1131,7 +1159,7 @@ slots and cycles named. Each test fails if its case was not reached.
        waits. The port must get no Follow_Up for B, and the test fails unless
        the job was waiting when C was taken
    * - ``sync_origin_prev_clear``
-     - an originated Follow_Up of the previous relay held by ``tx_ready`` while
+     - an originated Follow_Up of an older relay held by ``tx_ready`` while
        ``gm_self`` falls and a slave port clears the domain. The request must
        stay unchanged with its own ``ref_id``, and the test fails unless the
        clearing came while it was offered
