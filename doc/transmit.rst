@@ -57,9 +57,10 @@ is counted, and the source offers it again later.
      - once every load has answered or been given up
    * - ``wc_sync``, ``TXK_FOLLOW_UP``
      - lowest set bit of ``port_mask``
-     - writes ``body`` and ``ref_id`` to port-domain word 1, sets the flag. A
-       request whose flag is still pending, or whose frame waits for the
-       builder or is being built, is handed back at once (``sync_tx_retry``)
+     - writes ``body`` and ``ref_id`` to port-domain word 1 and sets the flag,
+       or, behind a pending Follow_Up of its port and domain, to the second
+       Follow_Up word of the port and domain. A request that finds both taken
+       is handed back at once (``sync_tx_retry``)
      - when the context RAM write is granted, or in the cycle it arrives if it
        is handed back
    * - ``wc_pdelay``, ``TXK_PDELAY_REQ``
@@ -86,8 +87,10 @@ is counted, and the source offers it again later.
 
 A Follow_Up, Pdelay, Announce or Signaling request for a port that is down is
 refused with reason ``RSN_LINK_DOWN``. ``wc_bmca`` has one request at a time,
-so Announce and Signaling need no pending flags. No request is taken during the 256
-cycles after reset in which the context RAM is written with its reset values.
+so Announce and Signaling need no pending flags. No request is taken during the
+256 cycles after reset in which the lower half of the context RAM is written
+with its reset values. The upper half needs none, because each of its words is
+written before it is read.
 
 Because ``wc_bmca`` has only one request out, a request that waited for a port
 whose MAC has stopped taking frames would hold up Announce and Signaling on
@@ -137,35 +140,38 @@ A Sync or Pdelay request whose flag is still set replaces the unsent older
 one, which is counted as a discard with reason ``RSN_REPLACED`` and the
 request's message type. Only the newest body is sent.
 
-A Follow_Up request never replaces a pending one. Until the pending Follow_Up
-of its port and domain has been picked and built, the request is handed back
-in the cycle it arrives (``sync_tx_ready`` and ``sync_tx_retry`` high
-together). ``wc_sync`` keeps it and offers it again, unchanged, after its other
-requests waiting to be sent (sync relay specification, Meeting requests). Once
-taken, it sets the flag again, so both Follow_Ups leave in order, each with its
-own body. We need this because ``wc_sync`` runs two relays per domain, and each
-Sync sent two-step must get its own Follow_Up. For example, port 5 holds two
-Syncs of other domains in its slots while its MAC stalls. The Follow_Up of
-Sync A (domain 0) is pending when that of Sync B arrives. B's request is
-handed back, and a Follow_Up for port 7 and a Sync for port 8 are taken in the
-meantime. Once the MAC takes a frame, A's Follow_Up is picked first on the port
-(see Scheduling), B's request is taken at its next offer, and the port sends
-A's Follow_Up and then B's. The ``msg_fup_wait`` unit test runs this example,
-and ``msg_refusals`` takes the port down while such a request is handed back.
+A Follow_Up request never replaces a pending one. Follow_Up requests of a
+port and domain queue two deep instead. A request that meets a pending
+Follow_Up of its port and domain (flag still set, or frame waiting for the
+builder or being built) is taken into the second Follow_Up word of the port
+and domain (``ctx_fup_queue_addr(p, d)``, see Context RAM). It becomes the
+pending one, with its own body, once the one before it has been picked and
+built, so the Follow_Ups of a port and domain leave in order, each with its
+own body. We need this because ``wc_sync`` may still owe a port the Follow_Ups
+of several relays of a domain, and each Sync sent two-step must get its own
+Follow_Up. For example, port 5 holds two Syncs of other domains in its slots
+while its MAC stalls. The Follow_Up of Sync A (domain 0) is pending when that
+of Sync B arrives, and B's request is taken into the second word. Once the MAC
+takes a frame, A's Follow_Up is picked first on the port (see Scheduling), and
+the port sends A's Follow_Up and then B's.
 
-The hand-backs end once the port has a free slot, the pending Follow_Up's
-record is free (the Follow_Up before it on that port and domain has had its
-report and completion) and its frame is built. A request for a port that is
-down is refused at once with ``RSN_LINK_DOWN``. Because the request never holds
-``sync_tx``, a MAC that stops taking frames on one port no longer stops the
-channel, and the Syncs, withdrawals and Follow_Ups of the other ports are still
-taken. This also keeps the report path moving. In ``msg_fup_report_wait``
-port 5's Follow_Up F0 has its report back late, F1 waits for F0's record and
-F2 is handed back. Meanwhile Syncs on ports 0 to 3 report, and their Follow_Ups
-take the channel between F2's offers. That frees the job slots in which
-``wc_sync`` takes Sync reports, so the report register drains, F0's report is
-taken and F2 follows. Had F2 held the channel, no job slot would have come
-free and F0's report would never have been taken.
+Only a request that finds both places taken is handed back, in the cycle it
+arrives (``sync_tx_ready`` and ``sync_tx_retry`` high together). ``wc_sync``
+keeps it and offers it again, unchanged, after its other requests waiting to
+be sent (sync relay specification, Meeting requests). The hand-backs end once
+the pending Follow_Up has been picked and built, which needs a free slot on
+the port and a free Follow_Up record (the Follow_Up before it has had its
+report and completion). A request for a port that is down is refused at once
+with ``RSN_LINK_DOWN``. Because no request holds ``sync_tx``, a MAC that stops
+taking frames on one port never stops the channel, and the Syncs, withdrawals
+and Follow_Ups of the other ports are still taken. This also keeps the report path moving. For
+example, port 5's Follow_Up F0 has its report back late, F1 waits for F0's
+record, F2 waits in the second word and F3 is handed back. Meanwhile Syncs on
+ports 0 to 3 report, and their Follow_Ups take the channel between F3's
+offers. That frees the job slots in which ``wc_sync`` takes Sync reports, so
+the report register drains, F0's report is taken and F1, F2 and F3 follow.
+Had F3 held the channel, no job slot would have come free and F0's report
+would never have been taken.
 
 A Sync request also withdraws the pending Syncs of its domain on ports outside
 its mask, counted as ``RSN_REPLACED``. We do this because the Sync ref_id is
@@ -409,15 +415,15 @@ Bodies start at byte 48.
    * - Follow_Up
      - 72-73
      - gmTimeBaseIndicator
-     - domain word 0, bits 15:0
+     - relay bank word 0, bits 15:0
    * - Follow_Up
      - 74-85
      - lastGmPhaseChange
-     - domain word 0, bits 111:16
+     - relay bank word 0, bits 111:16
    * - Follow_Up
      - 86-89
      - scaledLastGmFreqChange
-     - domain word 0, bits 143:112
+     - relay bank word 0, bits 143:112
    * - Pdelay_Req
      - 48-57, 58-67
      - originTimestamp, reserved
@@ -435,7 +441,9 @@ Bodies start at byte 48.
      - requestingPortIdentity
      - body ``requesting_port_id``
 
-Domain word 0 is written by ``wc_sync`` and read when the Follow_Up is built.
+The relay bank word 0 of a Follow_Up is ``ctx_relay_addr(d, bank, 0)``, with
+the ``bank`` of the request's body. ``wc_sync`` writes it at the pairing or
+origination of the relay, and it is read when the Follow_Up is built.
 The offsets agree with the PTP dissector of Wireshark (``packet-ptp.c``:
 header offsets 0 to 33, bodies at 34, the 802.1AS Follow_Up information TLV at
 44 with its fields at 10, 14, 16 and 28). The dissector decodes that TLV only
@@ -886,7 +894,8 @@ Link down and port reset
 ``port_up[p]`` low is the same event whatever its cause (link down, port
 disabled, or either half of the port in reset). While it is low:
 
-- the port's pending flags are clear and no request for it sets one,
+- the port's pending flags are clear, the Follow_Ups queued behind them are
+  dropped, and no request for it sets one,
 - the port's records are free,
 - a frame whose first beat has been offered (``tvalid`` was high) continues to
   ``tlast`` under the usual AXI4-Stream rules, and its slot is freed after its
@@ -996,9 +1005,14 @@ new interval is used from the next deadline.
 Context RAM
 -----------
 
-One 256 x 256 single-port RAM. Addresses follow ``ctx_pd_addr``,
-``ctx_port_addr`` and ``ctx_domain_addr`` of ``wc_pkg``, and the domain timer
-words sit at 224 + d. Fields not listed are zero.
+One single-port RAM of 512 words of 256 bits, built from two 256 x 256
+macros. The address MSB selects the macro, and the read-data select is
+registered with the read. Addresses follow ``ctx_pd_addr``,
+``ctx_port_addr``, ``ctx_domain_addr``, ``ctx_relay_addr`` and
+``ctx_fup_queue_addr`` of ``wc_pkg``, and the domain timer words sit at
+224 + d. The lower half holds the port-domain, port and domain words, and the
+upper half the relay banks of ``wc_sync`` (256 to 383) and the second
+Follow_Up bodies (384 + {p, d}). Fields not listed are zero.
 
 .. list-table::
    :header-rows: 1
@@ -1022,7 +1036,7 @@ words sit at 224 + d. Fields not listed are zero.
      - 111:96, 112, 115:113
      - previous guard sequenceId, valid and epoch
    * - port-domain 1
-     - 191:0, 207:192
+     - 195:0, 211:196
      - Follow_Up request body, ref_id
    * - port-domain 2
      - all
@@ -1052,7 +1066,8 @@ words sit at 224 + d. Fields not listed are zero.
      - Pdelay_Req timer
    * - domain 0 to 3
      - all
-     - owned by ``wc_sync``; word 0 holds the Follow_Up TLV fields
+     - owned by ``wc_sync``. Words 0 and 2 hold the origin, TLV fields and
+       rate offset of one-step frames
    * - domain timer (224 + d)
      - 3:0, 7:4
      - slave port of the Sync and the Follow_Up timeout
@@ -1062,9 +1077,13 @@ words sit at 224 + d. Fields not listed are zero.
    * - Sync ref_id (228 + d)
      - 207:192
      - ref_id of the newest Sync request of domain d
-   * - 232 to 239
+   * - relay bank (256 + {d, bank, w})
      - all
-     - owned by ``wc_sync`` (Sync relay terms)
+     - owned by ``wc_sync``. Word 0 holds the Follow_Up information TLV
+       fields of the bank's Follow_Ups
+   * - second Follow_Up (384 + {p, d})
+     - 195:0, 211:196
+     - Follow_Up request body, ref_id, queued behind port-domain word 1
 
 The arbiter grants one access a cycle, in this order: the write of a
 read-modify-write (always the cycle after its read), the builder in mid-frame,
