@@ -49,22 +49,15 @@ DR-19, the Follow_Up hand-back of DR-27 and DR-25 and DR-26.
 Open items that are not test failures
 -------------------------------------
 
-- A domain keeps the relays of one previous Sync. A report that returns
-  after the Sync after the next has been taken gets no Follow_Up, and a
-  previous-relay Follow_Up built after the next Sync has paired carries that
-  Sync's Follow_Up TLV fields (sync relay specification, Limits). A Sync that
-  follows a paired one waits with ``rx_ready`` low until the paired Sync's
-  terms are written. That wait has not been measured.
-- A job whose Follow_Up ``wc_msg`` hands back keeps the loaded context while
-  it waits. If two previous-relay port jobs fill the other two job slots while
-  they wait for the context, a routed Sync report could again hold the one
-  report register of ``wc_msg`` until the domain is cleared, at the latest by
-  the Sync receipt timeout. Found by reading, not tested.
+- A Sync that follows a paired one waits with ``rx_ready`` low until the
+  paired Sync's terms are written and none of its egress records is stamped
+  (sync relay specification, Consecutive Syncs). That wait has not been
+  measured.
 - ``wc_sync`` drops a port's records in the cycle asCapable falls, and the
   role register follows a cycle later, so a Sync picked in that cycle gets no
   Follow_Up, like a frame picked just before a role change.
-- A port job that becomes a job of the previous relay while its record write
-  is raised drops the write request. The write still completes, because the
+- A port job whose relay stops being current while its record write is
+  raised drops the write request. The write still completes, because the
   context arbiter keeps a raised request of the port.
 - The Sync pairing proof (``fv_sync``) ties ``gm_self`` low, holds the
   register image at zero and ties ``tx_retry`` low, so origination, one-step
@@ -103,9 +96,9 @@ Open items that are not test failures
   slave-port or grandmaster change, ``gm_self`` falling, the domain disabled or
   the port no longer an eligible master) and the shim then falls back (the
   slot landed after the stamp, is still catching up, the stamp is before the
-  reference count, or a shim reset dropped the slot). Keeping such a port in
-  the previous relay at a clearing would give it its Follow_Up. Found by
-  reading.
+  reference count, or a shim reset dropped the slot). Keeping such a port's
+  relay in its old-relay entry at a clearing would give it its Follow_Up.
+  Found by reading.
 - The pending count of one-step fallbacks (15 per port) covers the nine that a
   10 Gb/s port can pass during a counter clear. Fallbacks at the line rate on
   every port for a long time, with every other counter source busy, could
