@@ -19,6 +19,7 @@ module fv_guard
     input logic                                sync_ref_valid,
     input logic [  DOMAIN_W-1:0]               sync_ref_domain,
     input logic [          15:0]               sync_ref_id,
+    input logic [        NP-1:0][      ND-1:0] fup_head,
     input logic                                ram_grant,
     input logic [CTX_DATA_W-1:0]               ram_rdata,
     input logic                                refuse_evt_ack
@@ -63,6 +64,7 @@ module fv_guard
       .sync_ref_valid  (sync_ref_valid),
       .sync_ref_domain (sync_ref_domain),
       .sync_ref_id     (sync_ref_id),
+      .fup_head        (fup_head),
       .ram_op          (ram_op),
       .ram_grant       (ram_grant),
       .ram_rdata       (ram_rdata),

@@ -23,6 +23,7 @@ module tb_fv_guard;
   logic sync_ref_valid;
   logic [DOMAIN_W-1:0] sync_ref_domain;
   logic [15:0] sync_ref_id;
+  logic [NP-1:0][ND-1:0] fup_head;
   logic ram_grant;
   logic ram_free;
   logic [CTX_DATA_W-1:0] ram_rdata;
@@ -97,6 +98,7 @@ module tb_fv_guard;
       sync_ref_valid <= chance(20);
       sync_ref_domain <= DOMAIN_W'($urandom % ND);
       sync_ref_id <= 16'($urandom);
+      fup_head <= (NP * ND)'($urandom);
       refuse_evt_ack <= chance(50);
     end
   end
@@ -110,6 +112,7 @@ module tb_fv_guard;
     sync_ref_valid = 1'b0;
     sync_ref_domain = '0;
     sync_ref_id = '0;
+    fup_head = '0;
     ram_free = 1'b1;
     ram_rdata = '0;
     refuse_evt_ack = 1'b0;

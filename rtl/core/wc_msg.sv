@@ -219,6 +219,7 @@ module wc_msg
   logic                                     bmca_done;
   logic     [   DOMAIN_W-1:0]               sync_ref_domain;
   logic     [           15:0]               sync_ref_id;
+  logic     [         NP-1:0][      ND-1:0] fup_head;
 
   // One-step loads
   logic                                     os_start_ok;
@@ -293,6 +294,7 @@ module wc_msg
       .sync_ref_valid (sync_ref_valid),
       .sync_ref_domain(sync_ref_domain),
       .sync_ref_id    (sync_ref_id),
+      .fup_head       (fup_head),
       .os_start_ok       (os_start_ok),
       .os_start          (os_start),
       .os_start_load     (os_start_load),
@@ -345,6 +347,7 @@ module wc_msg
       .sync_ref_valid  (sync_ref_valid),
       .sync_ref_domain (sync_ref_domain),
       .sync_ref_id     (sync_ref_id),
+      .fup_head        (fup_head),
       .ram_op          (ram_op[CLIENT_BUILD]),
       .ram_grant       (ram_grant[CLIENT_BUILD]),
       .ram_rdata       (ram_rdata),

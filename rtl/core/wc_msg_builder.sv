@@ -26,12 +26,17 @@ module wc_msg_builder
     input  logic                                       job_lost,
     output logic                                       job_ready,
     // Announce and Signaling: the held BMCA request and the domains' path lengths
+    // Waiver: their bodies are narrower than the request body
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [ TX_BODY_W-1:0]                  bmca_body,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [          15:0]                  bmca_sequence_id,
     input  logic     [        ND-1:0][            7:0] path_len,
     input  logic                                       sync_ref_valid,
     input  logic     [  DOMAIN_W-1:0]                  sync_ref_domain,
     input  logic     [          15:0]                  sync_ref_id,
+    // word of the older Follow_Up body of each port and domain
+    input  logic     [        NP-1:0][         ND-1:0] fup_head,
     // context RAM
     output ram_op_t                                    ram_op,
     input  logic                                       ram_grant,
@@ -75,6 +80,18 @@ module wc_msg_builder
     return value;
   endfunction
 
+  function automatic logic fup_head_at(input logic [PORT_W-1:0] port,
+                                       input logic [DOMAIN_W-1:0] domain);
+    logic value;
+    value = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d < ND; d++) begin
+        value = value | (fup_head[p][d] && 32'(port) == p && 32'(domain) == d);
+      end
+    end
+    return value;
+  endfunction
+
   function automatic logic [7:0] log_pdelay_at(input logic [PORT_W-1:0] port);
     logic [7:0] value;
     value = '0;
@@ -91,7 +108,7 @@ module wc_msg_builder
     OP_WRITE
   } step_op_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ADDR_PD_TX,
     ADDR_PD_FUP,
     ADDR_DOMAIN,
@@ -99,7 +116,8 @@ module wc_msg_builder
     ADDR_PORT_BODY,
     ADDR_SYNC_REF,
     ADDR_PD_TIMER,
-    ADDR_DOMAIN2
+    ADDR_DOMAIN2,
+    ADDR_RELAY
   } addr_sel_e;
 
   typedef struct packed {
@@ -175,19 +193,21 @@ module wc_msg_builder
           end
         endcase
       end
+      // The TLV fields come from word 0 of the relay bank named in the body
       TXK_FOLLOW_UP: begin
         unique case (step)
           3'd0: s = make_step(OP_READ, ADDR_PD_FUP, 0, 1);
           3'd1: begin
             s = make_step(OP_HOLD, ADDR_PD_TX, 2, 3);
             s.take_seq = 1'b1;
+            s.take_ref = 1'b1;
           end
           3'd2: begin
             s = make_step(OP_WRITE, ADDR_PD_TX, 4, 5);
             s.guard = 1'b1;
           end
           3'd3: s = make_step(OP_READ, ADDR_PD_FUP, -1, -1);
-          3'd4: s = make_step(OP_READ, ADDR_DOMAIN, 6, 7);
+          3'd4: s = make_step(OP_READ, ADDR_RELAY, 6, 7);
           3'd5: begin
             s = make_step(OP_READ, ADDR_PD_FUP, 10, 9);
             s.take_slgfc = 1'b1;
@@ -303,7 +323,11 @@ module wc_msg_builder
   always_comb begin
     unique case (plan.addr)
       ADDR_PD_TX: step_addr = ctx_pd_addr(current.port, current.domain, 2'(PD_TX));
-      ADDR_PD_FUP: step_addr = ctx_pd_addr(current.port, current.domain, 2'(PD_FUP_BODY));
+      ADDR_PD_FUP:
+      step_addr = fup_body_addr(current.port, current.domain,
+                                fup_head_at(current.port, current.domain));
+      ADDR_RELAY:
+      step_addr = ctx_relay_addr(current.domain, ref_hold[RELAY_BANK_W-1:0], 1'b0);
       ADDR_DOMAIN: step_addr = ctx_domain_addr(current.domain, 2'd0);
       ADDR_DOMAIN2: step_addr = ctx_domain_addr(current.domain, 2'd2);
       ADDR_PORT_TX: step_addr = ctx_port_addr(current.port, 2'(PORT_TX));
@@ -368,8 +392,8 @@ module wc_msg_builder
   assign announce_body = wc_tx_body_announce_t'(bmca_body);
   assign signaling_body = wc_tx_body_signaling_t'(bmca_body);
 
-  assign fup_body = wc_tx_body_fup_t'(ram_rdata[TX_BODY_W-1:0]);
-  assign pdelay_body = wc_tx_body_pdelay_t'(ram_rdata[TX_BODY_W-1:0]);
+  assign fup_body = wc_tx_body_fup_t'(ram_rdata[$bits(wc_tx_body_fup_t)-1:0]);
+  assign pdelay_body = wc_tx_body_pdelay_t'(ram_rdata[$bits(wc_tx_body_pdelay_t)-1:0]);
 
   always_comb begin
     logic        is_pdelay;
@@ -558,10 +582,18 @@ module wc_msg_builder
         if (plan.take_seq) begin
           hold <= (current.kind == TXK_FOLLOW_UP) ? fup_body.sequence_id : pdelay_body.sequence_id;
         end
-        // A Sync ref_id still waiting for its write is newer than the RAM word
+        // A Sync ref_id still waiting for its write is newer than the RAM
+        // word. A Follow_Up has no ref_id to keep, so the register holds its
+        // relay bank for the TLV read.
         if (plan.take_ref) begin
-          ref_hold <= (current.kind == TXK_SYNC && sync_ref_valid &&
-                       sync_ref_domain == current.domain) ? sync_ref_id : ram_rdata[BODY_REF+:16];
+          if (current.kind == TXK_FOLLOW_UP) begin
+            ref_hold <= 16'(fup_body.bank);
+          end else if (current.kind == TXK_SYNC && sync_ref_valid &&
+                       sync_ref_domain == current.domain) begin
+            ref_hold <= sync_ref_id;
+          end else begin
+            ref_hold <= ram_rdata[BODY_REF+:16];
+          end
         end
         if (plan.take_slgfc) hold <= ram_rdata[127:112];
       end

@@ -3,7 +3,8 @@
 // the timer sweep once it has waited, the one-step sequenceId reads, the builder starting a frame or wc_sync's
 // context port (taking turns), then the record engine, requests and timers. A client's read that holds the next
 // cycle for its write is refused while the builder will need the next cycle.
-// After reset every word is written with its reset value before any client runs.
+// After reset the lower half is written with its reset values before any
+// client runs.
 module wc_msg_ctx
   import wc_pkg::*;
   import wc_msg_pkg::*;
@@ -20,11 +21,16 @@ module wc_msg_ctx
     output logic                      init_done
 );
 
+  localparam int unsigned WORDS = 2 ** CTX_ADDR_W;
   localparam int unsigned PD_WORDS = 160;
+  // The relay banks and the Follow_Up queue words in the upper half are
+  // always written before they are read, so the pass skips them
+  localparam int unsigned INIT_WORDS = 256;
+  localparam int unsigned INIT_ADDR_W = $clog2(INIT_WORDS);
 
   // Initialization pass
-  logic [CTX_ADDR_W-1:0] init_addr;
-  logic [CTX_DATA_W-1:0] init_wdata;
+  logic [INIT_ADDR_W-1:0] init_addr;
+  logic [ CTX_DATA_W-1:0] init_wdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,11 +116,11 @@ module wc_msg_ctx
 
   assign ram_en = !init_done || granted_op.valid;
   assign ram_we = !init_done || granted_op.write;
-  assign ram_addr = init_done ? granted_op.addr : init_addr;
+  assign ram_addr = init_done ? granted_op.addr : CTX_ADDR_W'(init_addr);
   assign ram_wdata = init_done ? granted_op.wdata : init_wdata;
 
   wc_ram_sp #(
-      .WORDS(256),
+      .WORDS(WORDS),
       .WIDTH(CTX_DATA_W)
   ) u_ram (
       .clk  (clk),

@@ -1,11 +1,12 @@
 // Transmit requests and the pending flags. A request sets a flag per port and
 // record (kind and domain) and writes its body into the context RAM. The ref_id
 // of a Sync request waits in one register until it is written to its domain's
-// ref word. A Follow_Up request is handed back while its flag is still pending
-// instead of replacing it. The scheduler picks one flag a cycle, by round robin over
-// ports with a free slot and, within a port, Follow_Ups first. The pick reserves
-// the slot and the record and hands the job to the builder. A Sync flag is only
-// picked on a master port, and it is withdrawn once its port leaves the master role.
+// ref word. Follow_Ups of a port and domain queue two deep, and a request that
+// finds both places taken is handed back. The scheduler picks one flag a cycle,
+// by round robin over ports with a free slot and, within a port, Follow_Ups
+// first. The pick reserves the slot and the record and hands the job to the
+// builder. A Sync flag is only picked on a master port, and it is withdrawn once
+// its port leaves the master role.
 module wc_msg_pending
   import wc_pkg::*;
   import wc_msg_pkg::*;
@@ -61,6 +62,7 @@ module wc_msg_pending
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                   pick_valid,
     output job_t                                   pick_job,
+    output logic     [        NP-1:0][ND-1:0]      fup_head,
     output logic                                   sync_ref_valid,
     output logic     [  DOMAIN_W-1:0]              sync_ref_domain,
     output logic     [          15:0]              sync_ref_id,
@@ -122,6 +124,20 @@ module wc_msg_pending
     return value;
   endfunction
 
+  // A port and domain's bit, zero beyond NP and ND
+  function automatic logic pd_bit_at(input logic [NP-1:0][ND-1:0] vector,
+                                     input logic [PORT_W-1:0] port,
+                                     input logic [DOMAIN_W-1:0] domain);
+    logic value;
+    value = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d < ND; d++) begin
+        value = value | (vector[p][d] && 32'(port) == p && 32'(domain) == d);
+      end
+    end
+    return value;
+  endfunction
+
   function automatic logic [PORT_W-1:0] first_port(input logic [MAX_PORTS-1:0] mask);
     for (int p = 0; p < NP; p++) if (mask[p]) return PORT_W'(p);
     return '0;
@@ -144,6 +160,25 @@ module wc_msg_pending
          rec_index(build_job.kind, build_job.domain) == index);
   endfunction
 
+  // Follow_Up queue. The pending Follow_Up of a port and domain is its flag,
+  // or its job once picked, and one more request can wait behind it. The two
+  // bodies sit in port-domain word 1 and the queue word, and fup_head names
+  // the word of the older one (set: the queue word). Once the older one has
+  // been built or abandoned, the newer one becomes pending in its place.
+  logic [NP-1:0][ND-1:0] fup_queued;
+  logic [NP-1:0][ND-1:0] fup_building;
+  logic [NP-1:0][ND-1:0] fup_promote;
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d < ND; d++) begin
+        fup_building[p][d] = busy_with(PORT_W'(p), rec_idx_t'(REC_FUP) + rec_idx_t'(d));
+        fup_promote[p][d] = fup_queued[p][d] && !fup_building[p][d] &&
+            !pending[p][rec_idx_t'(REC_FUP)+rec_idx_t'(d)];
+      end
+    end
+  end
+
   // Sync source
   logic                  pdelay_hold;
   logic     [PORT_W-1:0] sync_port;
@@ -155,6 +190,8 @@ module wc_msg_pending
   logic                  sync_is_fup;
   logic                  sync_port_ok;
   logic                  sync_conflict;
+  logic                  sync_fup_queued;
+  logic                  sync_fup_head;
   logic                  sync_write;
   logic                  sync_ref_room;
   logic                  sync_reason_room;
@@ -186,14 +223,18 @@ module wc_msg_pending
       sync_event[p] = sync_hit[p] &&
           ((sync_tx.cancel || sync_one_step) ? sync_tx.port_mask[p] && port_up[p] : 1'b1);
     end
+    // A Follow_Up that finds the pending place of its port and domain taken
+    // goes into the queue place
     sync_conflict = busy_with(sync_port, sync_rec) || pending_at(sync_port, sync_rec);
-    sync_write = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && !sync_conflict &&
+    sync_fup_queued = pd_bit_at(fup_queued, sync_port, sync_tx.domain);
+    sync_fup_head = pd_bit_at(fup_head, sync_port, sync_tx.domain);
+    sync_write = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && !sync_fup_queued &&
         !req_evt_valid[SRC_SYNC];
     sync_discard = sync_tx_valid && init_done && !sync_is_sync &&
         !(sync_is_fup && sync_port_ok) && !req_evt_valid[SRC_SYNC];
-    // A Follow_Up that meets its own port and domain still pending or in the
-    // builder is handed back, so wc_sync can send other ports meanwhile
-    sync_hand_back = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && sync_conflict;
+    // A Follow_Up that finds both places taken is handed back, so wc_sync can
+    // send other ports meanwhile
+    sync_hand_back = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && sync_fup_queued;
     // a ref_id of another domain still waiting for its write holds a request
     sync_ref_room = sync_tx.cancel || !sync_ref_valid || sync_ref_domain == sync_tx.domain;
     sync_reason_room = sync_evt_valid == '0 || sync_evt_cancel == sync_tx.cancel;
@@ -322,8 +363,8 @@ module wc_msg_pending
     end else if (sync_write) begin
       ram_op.valid = 1'b1;
       ram_op.write = 1'b1;
-      ram_op.addr  = ctx_pd_addr(sync_port, sync_tx.domain, 2'(PD_FUP_BODY));
-      ram_op.wdata = {48'b0, sync_tx.ref_id, sync_tx.body};
+      ram_op.addr  = fup_body_addr(sync_port, sync_tx.domain, sync_conflict ^ sync_fup_head);
+      ram_op.wdata = body_word(sync_tx.ref_id, sync_tx.body);
     end else if (pdelay_write) begin
       ram_op.valid = 1'b1;
       unique case (pdelay_tx.kind)
@@ -340,12 +381,12 @@ module wc_msg_pending
           ram_op.addr  = ctx_port_addr(pdelay_port, 2'(PORT_PDFUP_BODY));
         end
       endcase
-      ram_op.wdata = {48'b0, pdelay_tx.ref_id, pdelay_tx.body};
+      ram_op.wdata = body_word(pdelay_tx.ref_id, pdelay_tx.body);
     end else if (sync_ref_valid) begin
       ram_op.valid = 1'b1;
       ram_op.write = 1'b1;
       ram_op.addr  = sync_ref_addr(sync_ref_domain);
-      ram_op.wdata = {48'b0, sync_ref_id, TX_BODY_W'(0)};
+      ram_op.wdata = body_word(sync_ref_id, '0);
     end
   end
 
@@ -547,7 +588,9 @@ module wc_msg_pending
           sync_ref_id     <= sync_tx.ref_id;
         end
       end
-      if (sync_accept && sync_is_fup && sync_port_ok) pending[sync_port][sync_rec] <= 1'b1;
+      if (sync_accept && sync_is_fup && sync_port_ok && !sync_conflict) begin
+        pending[sync_port][sync_rec] <= 1'b1;
+      end
       if (pdelay_accept && pdelay_kind_ok && pdelay_port_ok) begin
         pending[pdelay_port][pdelay_rec] <= 1'b1;
       end
@@ -555,7 +598,31 @@ module wc_msg_pending
       for (int p = 0; p < NP; p++) begin
         if (withdraw[p]) pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(leave_domain[p])] <= 1'b0;
         if (os_flag_set[p]) pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(os_load_domain)] <= 1'b1;
+        for (int d = 0; d < ND; d++) begin
+          if (fup_promote[p][d]) pending[p][rec_idx_t'(REC_FUP)+rec_idx_t'(d)] <= 1'b1;
+        end
         if (!port_up[p]) pending[p] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fup_queued <= '0;
+      fup_head   <= '0;
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        for (int d = 0; d < ND; d++) begin
+          if (fup_promote[p][d]) begin
+            fup_queued[p][d] <= 1'b0;
+            fup_head[p][d]   <= !fup_head[p][d];
+          end
+          if (sync_accept && sync_is_fup && sync_port_ok && sync_conflict &&
+              32'(sync_port) == p && 32'(sync_tx.domain) == d) begin
+            fup_queued[p][d] <= 1'b1;
+          end
+        end
+        if (!port_up[p]) fup_queued[p] <= '0;
       end
     end
   end
@@ -704,14 +771,28 @@ module wc_msg_pending
   assert property (@(posedge clk) disable iff (!rst_n)
       flag_pick && pick_job.kind == TXK_SYNC |-> !left_master[pick_job.port][pick_job.domain]);
 
-  // a Follow_Up request is handed back while its flag is pending and never replaces it
-  a_fup_not_replaced :
+  // a Follow_Up request never overwrites a body that is still to be built
+  a_fup_place_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync_accept && sync_is_fup && sync_port_ok |-> !pending[sync_port][sync_rec]);
+      sync_accept && sync_is_fup && sync_port_ok |-> !sync_fup_queued);
 
   a_sync_hand_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync_hand_back |-> sync_is_fup && !sync_accept);
+      sync_hand_back |-> sync_is_fup && !sync_accept && sync_fup_queued);
+
+  for (genvar p = 0; p < NP; p++) begin : g_fup
+    for (genvar d = 0; d < ND; d++) begin : g_domain
+      // the older Follow_Up is pending or in the builder, never both
+      a_fup_one_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(pending[p][rec_idx_t'(REC_FUP)+rec_idx_t'(d)] && fup_building[p][d]));
+
+      a_fup_promoted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fup_promote[p][d] && port_up[p] |=> pending[p][rec_idx_t'(REC_FUP)+rec_idx_t'(d)] &&
+          !fup_queued[p][d]);
+    end
+  end
 `endif
 
   /* verilator lint_on WIDTHTRUNC */

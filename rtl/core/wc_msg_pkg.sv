@@ -76,9 +76,11 @@ package wc_msg_pkg;
   localparam int unsigned PD_GUARD_PREV_VALID = 112;
   localparam int unsigned PD_GUARD_PREV_EPOCH = 113;
 
-  // Port-domain word 1: Follow_Up request body and ref_id
+  // Port-domain word 1 and the Follow_Up queue word: the two Follow_Up
+  // request bodies of a port and domain. A request word holds its ref_id
+  // above the body.
   localparam int unsigned PD_FUP_BODY = 1;
-  localparam int unsigned BODY_REF = 192;
+  localparam int unsigned BODY_REF = TX_BODY_W;
 
   // Port-domain word 3: intervals and timers
   localparam int unsigned PD_TIMER = 3;
@@ -109,8 +111,8 @@ package wc_msg_pkg;
 
   // Domain timer and Sync ref_id words sit in the free space above the domain
   // contexts; a ref_id word holds the ref_id at BODY_REF, as a request word does
-  localparam logic [CTX_ADDR_W-1:0] CTX_DOMAIN_TIMER_BASE = 8'd224;
-  localparam logic [CTX_ADDR_W-1:0] CTX_SYNC_REF_BASE = 8'd228;
+  localparam logic [CTX_ADDR_W-1:0] CTX_DOMAIN_TIMER_BASE = CTX_ADDR_W'(224);
+  localparam logic [CTX_ADDR_W-1:0] CTX_SYNC_REF_BASE = CTX_ADDR_W'(228);
 
   // Reset values of the stored intervals
   localparam logic [7:0] LOG_SYNC_RESET = 8'hFD;
@@ -277,6 +279,19 @@ package wc_msg_pkg;
 
   function automatic logic [CTX_ADDR_W-1:0] sync_ref_addr(input logic [DOMAIN_W-1:0] domain);
     return CTX_SYNC_REF_BASE + CTX_ADDR_W'(domain);
+  endfunction
+
+  // Word of a Follow_Up body: port-domain word 1, or the queue word
+  function automatic logic [CTX_ADDR_W-1:0] fup_body_addr(input logic [PORT_W-1:0] port,
+                                                          input logic [DOMAIN_W-1:0] domain,
+                                                          input logic in_queue);
+    return in_queue ? ctx_fup_queue_addr(port, domain) : ctx_pd_addr(port, domain, 2'(PD_FUP_BODY));
+  endfunction
+
+  // A request body and its ref_id as one context word
+  function automatic logic [CTX_DATA_W-1:0] body_word(input logic [15:0] ref_id,
+                                                      input logic [TX_BODY_W-1:0] body);
+    return CTX_DATA_W'({ref_id, body});
   endfunction
 
   // Interval in ticks of 2^-12 s is 2^shift; 127 stops a timer
