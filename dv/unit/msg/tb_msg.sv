@@ -226,7 +226,10 @@ module tb_msg;
     for (int i = count - 1; i >= 0; i--) q.push_back(value[8*i+:8]);
   endfunction
 
+  // TLV fields of domain word 0, which one-step Syncs carry, and of word 0 of
+  // each relay bank, which the Follow_Ups of that bank carry
   logic [143:0] gm_fields[ND];
+  logic [143:0] relay_fields[ND][RELAY_BANKS];
 
   function automatic bytes_t model_frame(input wc_tx_kind_e kind, input int port, input int dom,
                                          input logic [15:0] seq, input wc_tx_body_fup_t fup,
@@ -305,9 +308,9 @@ module tb_msg;
         push(q, 24'h0080C2, 3);
         push(q, 24'h000001, 3);
         push(q, fup.rate_offset, 4);
-        push(q, gm_fields[dom][15:0], 2);
-        push(q, gm_fields[dom][111:16], 12);
-        push(q, gm_fields[dom][143:112], 4);
+        push(q, relay_fields[dom][fup.bank][15:0], 2);
+        push(q, relay_fields[dom][fup.bank][111:16], 12);
+        push(q, relay_fields[dom][fup.bank][143:112], 4);
       end
       TXK_PDELAY_REQ: begin
         push(q, 0, 10);
@@ -463,6 +466,8 @@ module tb_msg;
   // frame order log: kind and domain per frame
   int order_log[NP][$];
   logic [15:0] fup_seq_log[NP][ND][$];
+  // gmTimeBaseIndicator, lastGmPhaseChange and scaledLastGmFreqChange as sent
+  logic [143:0] fup_tlv_log[NP][ND][$];
   longint first_beat_cycle[NP][$];
   // tags outstanding at the MAC as seen by the testbench
   bit tag_busy[NP][8][4];
@@ -721,6 +726,11 @@ module tb_msg;
       end
       TXK_FOLLOW_UP: begin
         fup_seq_log[p][dom].push_back(seq);
+        begin
+          logic [143:0] tlv;
+          for (int i = 0; i < 18; i++) tlv[8*(17-i)+:8] = data[72+i];
+          fup_tlv_log[p][dom].push_back(tlv);
+        end
         for (int i = 0; i < fup_bodies[p][dom].size() && !matched; i++) begin
           expect_bytes = model_frame(kind, p, dom, fup_bodies[p][dom][i].sequence_id,
                                      fup_bodies[p][dom][i], pd0);
@@ -1256,6 +1266,7 @@ module tb_msg;
     b.correction  = {$urandom, $urandom};
     b.rate_offset = $urandom;
     b.sequence_id = seq;
+    b.bank = RELAY_BANK_W'($urandom);
     return b;
   endfunction
 
@@ -1305,8 +1316,8 @@ module tb_msg;
     end
   endtask
 
-  // wc_sync's context port: domain word 0 holds the Follow_Up TLV fields
-  task automatic ctx_access(input bit write, input logic [7:0] addr,
+  // wc_sync's context port
+  task automatic ctx_access(input bit write, input logic [CTX_ADDR_W-1:0] addr,
                             input logic [CTX_DATA_W-1:0] wdata,
                             output logic [CTX_DATA_W-1:0] rdata);
     @(negedge clk);
@@ -1318,6 +1329,24 @@ module tb_msg;
     if (!write && !ctx_rsp_valid) fail("context read without a response");
   endtask
 
+  // Word 0 of a relay bank, with random origin and upstream sequenceId
+  task automatic load_relay_bank(input int dom, input int bank, input logic [143:0] fields);
+    logic [CTX_DATA_W-1:0] word, back;
+    relay_fields[dom][bank] = fields;
+    word = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    word[143:0] = fields;
+    ctx_access(1, ctx_relay_addr(DOMAIN_W'(dom), RELAY_BANK_W'(bank), 1'b0), word, back);
+  endtask
+
+  task automatic load_relay_banks();
+    for (int d = 0; d < ND; d++) begin
+      for (int b = 0; b < RELAY_BANKS; b++) begin
+        load_relay_bank(d, b, {$urandom, $urandom, $urandom, $urandom, 16'($urandom)});
+      end
+    end
+  endtask
+
+  // Domain word 0: TLV fields that only one-step Syncs may carry
   task automatic load_gm_fields();
     logic [CTX_DATA_W-1:0] word, back;
     for (int d = 0; d < ND; d++) begin
@@ -1422,6 +1451,7 @@ module tb_msg;
     rst_n = 1;
     // the context RAM is initialized before any request is taken
     wait_cycles(300);
+    load_relay_banks();
   endtask
 
   task automatic expect_count(input string what, input int got, input int want);
@@ -3531,7 +3561,9 @@ module tb_msg;
     wc_tx_req_t r;
     logic [7:0] value;
     int p;
+    int handed_back;
     bit second_done;
+    bit third_done;
     load_gm_fields();
 
     // port down
@@ -3562,7 +3594,8 @@ module tb_msg;
     expect_count("Sync on the Pdelay channel", cnt_discard[RSN_TYPE][MSG_SYNC], 1);
 
     // two Pdelay frames hold the port's slots, so the first Follow_Up stays
-    // pending and the second waits until the port goes down
+    // pending, the second waits behind it, and the third is handed back until
+    // the port goes down, which drops the first two
     p = 6;
     send_sync(NP'(1 << p), 0, 16'h0E10);
     drain();
@@ -3571,17 +3604,23 @@ module tb_msg;
     send_pdelay(TXK_PDELAY_RESP, p, 16'h0E21, random_pdelay(16'h0E21));
     wait_cycles(40);
     send_fup(p, 0, random_fup(reported_seq[p][0]), 0);
+    handed_back = sync_handed_back;
     second_done = 0;
+    third_done = 0;
     fork
       begin
         send_fup(p, 0, random_fup(reported_seq[p][0]), 0);
         second_done = 1;
+        send_fup(p, 0, random_fup(reported_seq[p][0]), 0);
+        third_done = 1;
       end
     join_none
     wait_cycles(100);
-    if (second_done) fail("a Follow_Up was taken while the older one was pending");
+    if (!second_done) fail("the second Follow_Up was not taken behind the pending one");
+    if (third_done) fail("a Follow_Up was taken while two older ones waited");
+    if (sync_handed_back == handed_back) fail("the third Follow_Up was never handed back");
     set_port_up(p, 0);
-    wait (second_done);
+    wait (third_done);
     wait_cycles(20);
     expect_count("Follow_Ups for a port that is down", cnt_discard[RSN_LINK_DOWN][MSG_FOLLOW_UP],
                  2);
@@ -3602,10 +3641,12 @@ module tb_msg;
     check_tx_counts();
   endtask
 
-  // Two Follow_Ups of one port and domain, the second requested while the first
-  // is still pending behind a stalled MAC. The second is handed back until the
-  // first is built, a Follow_Up and a Sync of other ports are taken meanwhile,
-  // and both Follow_Ups of the port leave in order with their own bodies.
+  // Three Follow_Ups of one port and domain, requested while the first is
+  // still pending behind a stalled MAC. The second is taken behind it, the
+  // third is handed back until the first is built, a Follow_Up and a Sync of
+  // other ports are taken meanwhile, and the three Follow_Ups of the port leave
+  // in order with their own bodies. The third repeats the second's sequenceId,
+  // which the guard still holds.
   task automatic test_fup_wait();
     int p;
     int waited;
@@ -3613,7 +3654,9 @@ module tb_msg;
     logic [15:0] seq_first;
     logic [15:0] seq_second;
     bit second_done;
+    bit third_done;
     bit others_done[2];
+    logic [15:0] want_seq[$];
     p = 5;
     load_gm_fields();
     send_sync(NP'(1 << p) | NP'(1 << 7), 0, 16'h0510);
@@ -3634,16 +3677,26 @@ module tb_msg;
     send_fup(p, 0, random_fup(seq_first), 1, 16'h0520);
     handed_back = sync_handed_back;
     second_done = 0;
+    third_done = 0;
     fork
       begin
         send_fup(p, 0, random_fup(seq_second), 1, 16'h0521);
         second_done = 1;
       end
     join_none
+    wait_cycles(50);
+    if (!second_done) fail("the second Follow_Up was not taken behind the first");
+    if (sync_handed_back != handed_back) fail("the second Follow_Up was handed back");
+    fork
+      begin
+        send_fup(p, 0, random_fup(seq_second), 1, 16'h0523);
+        third_done = 1;
+      end
+    join_none
     wait_cycles(200);
     if (frames_kind[p][TXK_FOLLOW_UP] != 0) fail("a Follow_Up left while the MAC was stalled");
-    if (second_done) fail("the second Follow_Up was taken while the first was pending");
-    if (sync_handed_back == handed_back) fail("the second Follow_Up was never handed back");
+    if (third_done) fail("the third Follow_Up was taken while two waited");
+    if (sync_handed_back == handed_back) fail("the third Follow_Up was never handed back");
 
     // the channel stays free for other ports while the second is handed back
     others_done = '{0, 0};
@@ -3664,16 +3717,17 @@ module tb_msg;
     end
     if (!others_done[0]) fail("a Follow_Up of port 7 was not taken while port 5 waited");
     if (!others_done[1]) fail("a Sync of port 8 was not taken while port 5 waited");
-    if (second_done) fail("the second Follow_Up was taken while the first was pending");
+    if (third_done) fail("the third Follow_Up was taken while two waited");
 
     ready_pct[p] = 100;
-    wait (second_done);
+    wait (second_done && third_done);
     drain();
     begin
       int want[$];
       want = {
         int'({3'(TXK_SYNC), 2'b00, 2'd1}),
         int'({3'(TXK_SYNC), 2'b00, 2'd2}),
+        int'({3'(TXK_FOLLOW_UP), 2'b00, 2'd0}),
         int'({3'(TXK_FOLLOW_UP), 2'b00, 2'd0}),
         int'({3'(TXK_FOLLOW_UP), 2'b00, 2'd0})
       };
@@ -3684,13 +3738,14 @@ module tb_msg;
         fail($sformatf("frame order on port %0d:%s", p, s));
       end
     end
-    if (fup_seq_log[p][0].size() != 2 || fup_seq_log[p][0][0] != seq_first ||
-        fup_seq_log[p][0][1] != seq_second) begin
+    want_seq = {seq_first, seq_second, seq_second};
+    if (fup_seq_log[p][0] != want_seq) begin
       fail($sformatf(
-           "Follow_Up sequenceIds on port %0d: %p, expected %04x %04x",
+           "Follow_Up sequenceIds on port %0d: %p, expected %04x %04x %04x",
            p,
            fup_seq_log[p][0],
            seq_first,
+           seq_second,
            seq_second
            ));
     end
@@ -3940,12 +3995,13 @@ module tb_msg;
     end
   endtask
 
-  // Three Follow_Ups of port 5 and domain 0. The first is sent and its report
-  // comes back late, the second waits for the first's record, and the third
-  // is handed back while the second is pending. Syncs on ports 0 to 3 report
-  // meanwhile and fill the job slots, whose Follow_Ups take the channel between
-  // the offers of the third, as at wc_sync. With the MAC taking every frame,
-  // the third request must still be taken.
+  // Four Follow_Ups of port 5 and domain 0. The first is sent and its report
+  // comes back late, the second waits for the first's record, the third waits
+  // behind the second, and the fourth, which repeats the third's sequenceId,
+  // is handed back. Syncs on ports 0 to 3 report meanwhile and fill the job
+  // slots, whose Follow_Ups take the channel between the offers of the fourth,
+  // as at wc_sync. With the MAC taking every frame, the fourth request must
+  // still be taken.
   localparam int FUP_REPORT_WAIT_BOUND = 2000;
 
   task automatic test_fup_report_wait();
@@ -3953,7 +4009,7 @@ module tb_msg;
     int waited;
     int handed_back;
     logic [15:0] seq_a, seq_b, seq_c;
-    bit third_done;
+    bit fourth_done;
     bit jobs_done;
     p = 5;
     load_gm_fields();
@@ -3984,9 +4040,12 @@ module tb_msg;
     wait_reported(p, 0, 3);
     seq_c = reported_seq[p][0];
     expect_count("Follow_Ups sent before the wait", frames_kind[p][TXK_FOLLOW_UP], 1);
+    handed_back = sync_handed_back;
     send_fup(p, 0, random_fup(seq_b), 1, 16'h0541);
+    send_fup(p, 0, random_fup(seq_c), 1, 16'h0542);
+    if (sync_handed_back != handed_back) fail("the second or third Follow_Up was handed back");
 
-    // reports of Syncs on other ports arrive while the third request waits
+    // reports of Syncs on other ports arrive while the fourth request waits
     for (int q = 0; q < 4; q++) begin
       rpt_min[q] = 100;
       rpt_max[q] = 150;
@@ -3994,14 +4053,13 @@ module tb_msg;
     send_sync(NP'(10'h00F), 1, 16'h0550);
     jobs_busy = 1;
     job_model = 1;
-    handed_back = sync_handed_back;
-    third_done = 0;
+    fourth_done = 0;
     jobs_done = 0;
     fork
       begin
-        send_fup(p, 0, random_fup(seq_c), 1, 16'h0542);
+        send_fup(p, 0, random_fup(seq_c), 1, 16'h0543);
         jobs_busy--;
-        third_done = 1;
+        fourth_done = 1;
       end
       begin
         send_job_fups();
@@ -4009,25 +4067,25 @@ module tb_msg;
       end
     join_none
     waited = 0;
-    while (!third_done && waited < FUP_REPORT_WAIT_BOUND) begin
+    while (!fourth_done && waited < FUP_REPORT_WAIT_BOUND) begin
       @(posedge clk);
       waited++;
     end
-    if (!third_done) begin
-      fail($sformatf("third Follow_Up not taken after %0d cycles, %0d job slots busy",
+    if (!fourth_done) begin
+      fail($sformatf("fourth Follow_Up not taken after %0d cycles, %0d job slots busy",
                      FUP_REPORT_WAIT_BOUND, jobs_busy));
     end
 
     // let the reports through, so the rest of the run still drains
     job_model = 0;
-    wait (third_done);
+    wait (fourth_done);
     wait (jobs_done);
     for (int q = 0; q < 4; q++) begin
       rpt_min[q] = 5;
       rpt_max[q] = 40;
     end
     drain();
-    if (sync_handed_back == handed_back) fail("the third Follow_Up was never handed back");
+    if (sync_handed_back == handed_back) fail("the fourth Follow_Up was never handed back");
     if (job_fups_sent == 0) fail("no Follow_Up of ports 0 to 3 was sent");
     if (fup_bodies[p][0].size() != 0) fail("a Follow_Up body was not sent");
     for (int q = 0; q < 4; q++) begin
@@ -4127,9 +4185,219 @@ module tb_msg;
     check_tx_counts();
   endtask
 
+
+  // Follow_Ups of one port and domain queue two deep behind a stalled MAC. In
+  // each round the first is pending and the second is taken behind it at its
+  // first offer, and in the last round a third, which repeats the second's
+  // sequenceId, is handed back until the first is built. Every Follow_Up leaves
+  // in order with its own body. Each round moves the older body to the other
+  // context word, so both words serve as the first place. A port that goes
+  // down drops both waiting Follow_Ups, and the next one carries its own body.
+  localparam int FUP_QUEUE_ROUNDS = 3;
+
+  task automatic fup_queue_stall(input int p);
+    ready_pct[p] = 0;
+    send_sync(NP'(1 << p), 0, 16'($urandom));
+    send_sync(NP'(1 << p), 1, 16'($urandom));
+    wait_cycles(60);
+  endtask
+
+  task automatic test_fup_queue();
+    int p;
+    int dom;
+    int handed_back;
+    int sent_before;
+    logic [15:0] seq_a, seq_b, seq_c;
+    logic [15:0] want_seq[$];
+    bit second_done;
+    bit third_done;
+    p = 3;
+    dom = 2;
+    load_gm_fields();
+    send_sync(NP'(1 << p), dom, 16'h0610);
+    wait_reported(p, dom, 1);
+    seq_a = reported_seq[p][dom];
+    send_sync(NP'(1 << p), dom, 16'h0611);
+    wait_reported(p, dom, 2);
+    seq_b = reported_seq[p][dom];
+    drain();
+
+    for (int round = 0; round < FUP_QUEUE_ROUNDS; round++) begin
+      bit last;
+      last = round == FUP_QUEUE_ROUNDS - 1;
+      order_log[p] = {};
+      fup_seq_log[p][dom] = {};
+      fup_queue_stall(p);
+      handed_back = sync_handed_back;
+      send_fup(p, dom, random_fup(seq_a), 1, 16'h0620 + 16'(round));
+      second_done = 0;
+      third_done = 0;
+      fork
+        begin
+          send_fup(p, dom, random_fup(seq_b), 1, 16'h0630 + 16'(round));
+          second_done = 1;
+        end
+      join_none
+      wait_cycles(50);
+      if (!second_done) fail($sformatf("round %0d: second Follow_Up not taken behind the first",
+                                       round));
+      if (sync_handed_back != handed_back) begin
+        fail($sformatf("round %0d: a Follow_Up was handed back with a place free", round));
+      end
+      if (last) begin
+        fork
+          begin
+            send_fup(p, dom, random_fup(seq_b), 1, 16'h0640);
+            third_done = 1;
+          end
+        join_none
+        wait_cycles(200);
+        if (third_done) fail("a third Follow_Up was taken while two waited");
+        if (sync_handed_back == handed_back) fail("the third Follow_Up was never handed back");
+      end
+      if (order_log[p].size() != 0) begin
+        fail($sformatf("round %0d: a frame left while the MAC was stalled", round));
+      end
+
+      ready_pct[p] = 100;
+      wait (second_done && (third_done || !last));
+      drain();
+      begin
+        int want[$];
+        logic [15:0] want_seq[$];
+        want = {int'({3'(TXK_SYNC), 2'b00, 2'd0}), int'({3'(TXK_SYNC), 2'b00, 2'd1})};
+        want_seq = {seq_a, seq_b};
+        if (last) want_seq.push_back(seq_b);
+        foreach (want_seq[i]) want.push_back(int'({3'(TXK_FOLLOW_UP), 2'b00, 2'(dom)}));
+        if (order_log[p] != want) begin
+          string text;
+          text = "";
+          foreach (order_log[p][i]) text = {text, $sformatf(" %02x", order_log[p][i])};
+          fail($sformatf("round %0d: frame order on port %0d:%s", round, p, text));
+        end
+        if (fup_seq_log[p][dom] != want_seq) begin
+          fail($sformatf("round %0d: Follow_Up sequenceIds %p, expected %p", round,
+                         fup_seq_log[p][dom], want_seq));
+        end
+      end
+      if (fup_bodies[p][dom].size() != 0) fail($sformatf("round %0d: a body was not sent", round));
+    end
+
+    // port down with a pending and a waiting Follow_Up
+    sent_before = frames_kind[p][TXK_FOLLOW_UP];
+    fup_queue_stall(p);
+    send_fup(p, dom, random_fup(seq_a), 0);
+    second_done = 0;
+    fork
+      begin
+        send_fup(p, dom, random_fup(seq_b), 0);
+        second_done = 1;
+      end
+    join_none
+    wait_cycles(50);
+    if (!second_done) fail("second Follow_Up not taken before the port went down");
+    set_port_up(p, 0);
+    ready_pct[p] = 100;
+    wait (second_done);
+    wait_cycles(20);
+    drain();
+    set_port_up(p, 1);
+    wait_cycles(20);
+    expect_count("Follow_Ups sent across the link down", frames_kind[p][TXK_FOLLOW_UP],
+                 sent_before);
+
+    send_sync(NP'(1 << p), dom, 16'h0612);
+    wait_reported(p, dom, reported_count[p][dom] + 1);
+    seq_c = reported_seq[p][dom];
+    drain();
+    fup_seq_log[p][dom] = {};
+    send_fup(p, dom, random_fup(seq_c), 1, 16'h0650);
+    drain();
+    want_seq = {seq_c};
+    if (fup_seq_log[p][dom] != want_seq) begin
+      fail($sformatf("Follow_Ups after the link down: %p, expected %04x", fup_seq_log[p][dom],
+                     seq_c));
+    end
+    if (fup_bodies[p][dom].size() != 0) fail("the Follow_Up after the link down was not sent");
+    expect_count("Follow_Ups replaced", cnt_discard[RSN_REPLACED][MSG_FOLLOW_UP], 0);
+    expect_count("refused Follow_Ups", irq_refused, 0);
+    check_tx_counts();
+  endtask
+
+  // Follow_Ups of two relays of one port and domain, in banks whose word 0
+  // holds different TLV fields. Each carries the fields of its own bank, never
+  // those of domain word 0, which is rewritten between the two requests as a
+  // pairing does.
+  function automatic logic [143:0] tlv_on_wire(input logic [143:0] fields);
+    return {fields[15:0], fields[111:16], fields[143:112]};
+  endfunction
+
+  task automatic test_fup_bank();
+    int p;
+    int dom;
+    int bank[2];
+    logic [15:0] seq[2];
+    wc_tx_body_fup_t body[2];
+    bit second_done;
+    p = 2;
+    dom = 1;
+    bank = '{3, 9};
+    load_gm_fields();
+    load_relay_bank(dom, bank[0], {$urandom, $urandom, $urandom, $urandom, 16'h1111});
+    load_relay_bank(dom, bank[1], {$urandom, $urandom, $urandom, $urandom, 16'h2222});
+    for (int i = 0; i < 2; i++) begin
+      send_sync(NP'(1 << p), dom, 16'h0710 + 16'(i));
+      wait_reported(p, dom, i + 1);
+      seq[i] = reported_seq[p][dom];
+      body[i] = random_fup(seq[i]);
+      body[i].bank = RELAY_BANK_W'(bank[i]);
+    end
+    drain();
+    fup_tlv_log[p][dom] = {};
+
+    // both wait behind a stalled MAC
+    ready_pct[p] = 0;
+    send_sync(NP'(1 << p), 0, 16'h0720);
+    send_sync(NP'(1 << p), 2, 16'h0721);
+    wait_cycles(60);
+    send_fup(p, dom, body[0], 1, 16'h0730);
+    load_gm_fields();
+    second_done = 0;
+    fork
+      begin
+        send_fup(p, dom, body[1], 1, 16'h0731);
+        second_done = 1;
+      end
+    join_none
+    wait_cycles(50);
+    ready_pct[p] = 100;
+    wait (second_done);
+    drain();
+
+    if (fup_tlv_log[p][dom].size() != 2) begin
+      fail($sformatf("%0d Follow_Ups sent, expected 2", fup_tlv_log[p][dom].size()));
+    end else begin
+      for (int i = 0; i < 2; i++) begin
+        if (fup_tlv_log[p][dom][i] != tlv_on_wire(relay_fields[dom][bank[i]])) begin
+          fail($sformatf("Follow_Up %0d: TLV fields %036x, expected %036x of bank %0d", i,
+                         fup_tlv_log[p][dom][i], tlv_on_wire(relay_fields[dom][bank[i]]),
+                         bank[i]));
+        end
+        if (fup_tlv_log[p][dom][i] == tlv_on_wire(gm_fields[dom])) begin
+          fail($sformatf("Follow_Up %0d carries the TLV fields of domain word 0", i));
+        end
+      end
+    end
+    if (fup_bodies[p][dom].size() != 0) fail("a Follow_Up body was not sent");
+    expect_count("refused Follow_Ups", irq_refused, 0);
+    check_tx_counts();
+  endtask
+
   task automatic request_race_test(input string name);
     case (name)
       "fup_report_wait": test_fup_report_wait();
+      "fup_queue": test_fup_queue();
+      "fup_bank": test_fup_bank();
       "role_return": test_role_return();
       "role_blip": test_role_blip();
       "role_pair": test_role_pair();
