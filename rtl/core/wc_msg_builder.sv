@@ -35,7 +35,7 @@ module wc_msg_builder
     input  logic                                       sync_ref_valid,
     input  logic     [  DOMAIN_W-1:0]                  sync_ref_domain,
     input  logic     [          15:0]                  sync_ref_id,
-    // word of the older Follow_Up body of each port and domain
+    // place of the older Follow_Up of each port and domain
     input  logic     [        NP-1:0][         ND-1:0] fup_head,
     // context RAM
     output ram_op_t                                    ram_op,
@@ -117,7 +117,7 @@ module wc_msg_builder
     ADDR_SYNC_REF,
     ADDR_PD_TIMER,
     ADDR_DOMAIN2,
-    ADDR_RELAY
+    ADDR_FUP_TLV
   } addr_sel_e;
 
   typedef struct packed {
@@ -193,21 +193,20 @@ module wc_msg_builder
           end
         endcase
       end
-      // The TLV fields come from word 0 of the relay bank named in the body
+      // The TLV fields come from the TLV word beside the body
       TXK_FOLLOW_UP: begin
         unique case (step)
           3'd0: s = make_step(OP_READ, ADDR_PD_FUP, 0, 1);
           3'd1: begin
             s = make_step(OP_HOLD, ADDR_PD_TX, 2, 3);
             s.take_seq = 1'b1;
-            s.take_ref = 1'b1;
           end
           3'd2: begin
             s = make_step(OP_WRITE, ADDR_PD_TX, 4, 5);
             s.guard = 1'b1;
           end
           3'd3: s = make_step(OP_READ, ADDR_PD_FUP, -1, -1);
-          3'd4: s = make_step(OP_READ, ADDR_RELAY, 6, 7);
+          3'd4: s = make_step(OP_READ, ADDR_FUP_TLV, 6, 7);
           3'd5: begin
             s = make_step(OP_READ, ADDR_PD_FUP, 10, 9);
             s.take_slgfc = 1'b1;
@@ -326,8 +325,9 @@ module wc_msg_builder
       ADDR_PD_FUP:
       step_addr = fup_body_addr(current.port, current.domain,
                                 fup_head_at(current.port, current.domain));
-      ADDR_RELAY:
-      step_addr = ctx_relay_addr(current.domain, ref_hold[RELAY_BANK_W-1:0], 1'b0);
+      ADDR_FUP_TLV:
+      step_addr = ctx_fup_tlv_addr(current.port, current.domain,
+                                   fup_head_at(current.port, current.domain));
       ADDR_DOMAIN: step_addr = ctx_domain_addr(current.domain, 2'd0);
       ADDR_DOMAIN2: step_addr = ctx_domain_addr(current.domain, 2'd2);
       ADDR_PORT_TX: step_addr = ctx_port_addr(current.port, 2'(PORT_TX));
@@ -380,10 +380,11 @@ module wc_msg_builder
     return result;
   endfunction
 
-  wc_tx_body_fup_t       fup_body;
   wc_tx_body_pdelay_t    pdelay_body;
-  // Waiver: the reserved bits of the two bodies are not sent
+  // Waiver: the reserved bits of the two BMCA bodies are not sent, and the
+  // TLV fields of a Follow_Up are read from their own word
   /* verilator lint_off UNUSEDSIGNAL */
+  wc_tx_body_fup_t       fup_body;
   wc_tx_body_announce_t  announce_body;
   wc_tx_body_signaling_t signaling_body;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -392,7 +393,7 @@ module wc_msg_builder
   assign announce_body = wc_tx_body_announce_t'(bmca_body);
   assign signaling_body = wc_tx_body_signaling_t'(bmca_body);
 
-  assign fup_body = wc_tx_body_fup_t'(ram_rdata[$bits(wc_tx_body_fup_t)-1:0]);
+  assign fup_body = wc_tx_body_fup_t'(ram_rdata[REQ_BODY_W-1:0]);
   assign pdelay_body = wc_tx_body_pdelay_t'(ram_rdata[$bits(wc_tx_body_pdelay_t)-1:0]);
 
   always_comb begin
@@ -582,18 +583,10 @@ module wc_msg_builder
         if (plan.take_seq) begin
           hold <= (current.kind == TXK_FOLLOW_UP) ? fup_body.sequence_id : pdelay_body.sequence_id;
         end
-        // A Sync ref_id still waiting for its write is newer than the RAM
-        // word. A Follow_Up has no ref_id to keep, so the register holds its
-        // relay bank for the TLV read.
+        // A Sync ref_id still waiting for its write is newer than the RAM word
         if (plan.take_ref) begin
-          if (current.kind == TXK_FOLLOW_UP) begin
-            ref_hold <= 16'(fup_body.bank);
-          end else if (current.kind == TXK_SYNC && sync_ref_valid &&
-                       sync_ref_domain == current.domain) begin
-            ref_hold <= sync_ref_id;
-          end else begin
-            ref_hold <= ram_rdata[BODY_REF+:16];
-          end
+          ref_hold <= (current.kind == TXK_SYNC && sync_ref_valid &&
+                       sync_ref_domain == current.domain) ? sync_ref_id : ram_rdata[BODY_REF+:16];
         end
         if (plan.take_slgfc) hold <= ram_rdata[127:112];
       end

@@ -23,7 +23,7 @@ module wc_msg_ctx
 
   localparam int unsigned WORDS = 2 ** CTX_ADDR_W;
   localparam int unsigned PD_WORDS = 160;
-  // The relay banks and the Follow_Up queue words in the upper half are
+  // The relay banks and the Follow_Up queue and TLV words in the upper half are
   // always written before they are read, so the pass skips them
   localparam int unsigned INIT_WORDS = 256;
   localparam int unsigned INIT_ADDR_W = $clog2(INIT_WORDS);

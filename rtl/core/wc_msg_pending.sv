@@ -1,8 +1,9 @@
 // Transmit requests and the pending flags. A request sets a flag per port and
 // record (kind and domain) and writes its body into the context RAM. The ref_id
 // of a Sync request waits in one register until it is written to its domain's
-// ref word. Follow_Ups of a port and domain queue two deep, and a request that
-// finds both places taken is handed back. The scheduler picks one flag a cycle,
+// ref word. Follow_Ups of a port and domain queue two deep, each place with a
+// body word and a TLV word, and a request that finds both places taken is
+// handed back. The scheduler picks one flag a cycle,
 // by round robin over ports with a free slot and, within a port, Follow_Ups
 // first. The pick reserves the slot and the record and hands the job to the
 // builder. A Sync flag is only picked on a master port, and it is withdrawn once
@@ -94,6 +95,12 @@ module wc_msg_pending
   localparam int unsigned SRC_PDELAY = 1;
   localparam int unsigned SRC_BMCA = 2;
 
+  // Bodies kept in the context RAM fit below the ref_id of their word
+  if ($bits(wc_tx_body_pdelay_t) > REQ_BODY_W ||
+      $bits(wc_tx_body_fup_t) - FUP_TLV_W > REQ_BODY_W) begin : g_body_width
+    $error("a request body does not fit its context word");
+  end
+
   logic [NP-1:0][NUM_REC-1:0] pending;
 
   // Scheduler outputs, used by the Sync source to see a Sync pick
@@ -161,9 +168,9 @@ module wc_msg_pending
   endfunction
 
   // Follow_Up queue. The pending Follow_Up of a port and domain is its flag,
-  // or its job once picked, and one more request can wait behind it. The two
-  // bodies sit in port-domain word 1 and the queue word, and fup_head names
-  // the word of the older one (set: the queue word). Once the older one has
+  // or its job once picked, and one more request can wait behind it. Place 0
+  // is port-domain word 1 with its TLV word, place 1 the queue word with its
+  // own, and fup_head names the place of the older one. Once the older one has
   // been built or abandoned, the newer one becomes pending in its place.
   logic [NP-1:0][ND-1:0] fup_queued;
   logic [NP-1:0][ND-1:0] fup_building;
@@ -192,7 +199,9 @@ module wc_msg_pending
   logic                  sync_conflict;
   logic                  sync_fup_queued;
   logic                  sync_fup_head;
+  logic                  sync_place;
   logic                  sync_write;
+  logic                  sync_tlv_written;
   logic                  sync_ref_room;
   logic                  sync_reason_room;
   logic                  sync_evt_cancel;
@@ -206,6 +215,17 @@ module wc_msg_pending
   /* verilator lint_off UNUSEDSIGNAL */
   wc_tx_body_onestep_t   sync_body;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Waiver: only the TLV fields are read from this view, the body word takes
+  // the rest from the request as it is
+  /* verilator lint_off UNUSEDSIGNAL */
+  wc_tx_body_fup_t       sync_fup_body;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A Follow_Up take writes the TLV word of its place in one cycle and the
+  // body word in a later one, and is taken with the second write. The offer
+  // stays unchanged until taken, so only the place of the first write is kept.
+  logic                  fup_tlv_done;
+  logic                  fup_tlv_place;
 
   always_comb begin
     sync_port = first_port(sync_tx.port_mask);
@@ -213,6 +233,7 @@ module wc_msg_pending
     sync_is_sync = sync_tx.kind == TXK_SYNC;
     sync_is_fup = sync_tx.kind == TXK_FOLLOW_UP;
     sync_body = wc_tx_body_onestep_t'(sync_tx.body);
+    sync_fup_body = wc_tx_body_fup_t'(sync_tx.body);
     sync_one_step = sync_is_sync && !sync_tx.cancel && sync_body.one_step;
     sync_port_ok = bit_at(port_up, sync_port) && 32'(sync_tx.domain) < ND;
     for (int p = 0; p < NP; p++) begin
@@ -228,6 +249,7 @@ module wc_msg_pending
     sync_conflict = busy_with(sync_port, sync_rec) || pending_at(sync_port, sync_rec);
     sync_fup_queued = pd_bit_at(fup_queued, sync_port, sync_tx.domain);
     sync_fup_head = pd_bit_at(fup_head, sync_port, sync_tx.domain);
+    sync_place = fup_tlv_done ? fup_tlv_place : sync_conflict ^ sync_fup_head;
     sync_write = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && !sync_fup_queued &&
         !req_evt_valid[SRC_SYNC];
     sync_discard = sync_tx_valid && init_done && !sync_is_sync &&
@@ -255,10 +277,11 @@ module wc_msg_pending
       sync_accept = sync_tx_valid && init_done && (sync_event & sync_evt_valid) == '0 &&
           sync_reason_room && sync_ref_room && (sync_tx.cancel || !sync_domain_busy);
     end else if (sync_is_fup && sync_port_ok) begin
-      sync_accept = sync_write && ram_grant && !pdelay_hold;
+      sync_accept = sync_write && fup_tlv_done && ram_grant && !pdelay_hold;
     end else begin
       sync_accept = sync_discard;
     end
+    sync_tlv_written = sync_write && !fup_tlv_done && ram_grant && !pdelay_hold;
   end
 
   assign sync_tx_ready = sync_accept || sync_hand_back;
@@ -363,8 +386,15 @@ module wc_msg_pending
     end else if (sync_write) begin
       ram_op.valid = 1'b1;
       ram_op.write = 1'b1;
-      ram_op.addr  = fup_body_addr(sync_port, sync_tx.domain, sync_conflict ^ sync_fup_head);
-      ram_op.wdata = body_word(sync_tx.ref_id, sync_tx.body);
+      if (fup_tlv_done) begin
+        ram_op.addr  = fup_body_addr(sync_port, sync_tx.domain, sync_place);
+        ram_op.wdata = body_word(sync_tx.ref_id, sync_tx.body);
+      end else begin
+        // the place decides late, so it picks between two finished sums
+        ram_op.addr  = sync_place ? ctx_fup_tlv_addr(sync_port, sync_tx.domain, 1'b1) :
+            ctx_fup_tlv_addr(sync_port, sync_tx.domain, 1'b0);
+        ram_op.wdata = CTX_DATA_W'(sync_fup_body.tlv);
+      end
     end else if (pdelay_write) begin
       ram_op.valid = 1'b1;
       unique case (pdelay_tx.kind)
@@ -397,6 +427,18 @@ module wc_msg_pending
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pdelay_hold <= 1'b0;
     else pdelay_hold <= !pdelay_hold && ram_grant && ram_op.hold;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fup_tlv_done  <= 1'b0;
+      fup_tlv_place <= 1'b0;
+    end else if (sync_tlv_written) begin
+      fup_tlv_done  <= 1'b1;
+      fup_tlv_place <= sync_place;
+    end else if (!sync_tx_valid || sync_tx_ready) begin
+      fup_tlv_done <= 1'b0;
+    end
   end
 
   // BMCA source: one Announce or Signaling request at a time. It is held,
@@ -617,9 +659,12 @@ module wc_msg_pending
             fup_queued[p][d] <= 1'b0;
             fup_head[p][d]   <= !fup_head[p][d];
           end
-          if (sync_accept && sync_is_fup && sync_port_ok && sync_conflict &&
-              32'(sync_port) == p && 32'(sync_tx.domain) == d) begin
-            fup_queued[p][d] <= 1'b1;
+          // A take that finds no Follow_Up before it names its own place,
+          // which may be the other one if the older left after the TLV write
+          if (sync_accept && sync_is_fup && sync_port_ok && 32'(sync_port) == p &&
+              32'(sync_tx.domain) == d) begin
+            if (sync_conflict) fup_queued[p][d] <= 1'b1;
+            else fup_head[p][d] <= sync_place;
           end
         end
         if (!port_up[p]) fup_queued[p] <= '0;
@@ -775,6 +820,20 @@ module wc_msg_pending
   a_fup_place_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       sync_accept && sync_is_fup && sync_port_ok |-> !sync_fup_queued);
+
+  // a Follow_Up is taken with its body write, after the TLV write of the same
+  // place, and one that goes behind the pending one takes the other place
+  a_fup_tlv_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_accept && sync_is_fup && sync_port_ok |-> fup_tlv_done);
+
+  a_fup_tlv_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_accept && sync_is_fup && sync_port_ok && sync_conflict |-> sync_place != sync_fup_head);
+
+  a_fup_tlv_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fup_tlv_done |-> sync_tx_valid && $stable(sync_tx));
 
   a_sync_hand_back :
   assert property (@(posedge clk) disable iff (!rst_n)

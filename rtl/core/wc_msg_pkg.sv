@@ -77,10 +77,12 @@ package wc_msg_pkg;
   localparam int unsigned PD_GUARD_PREV_EPOCH = 113;
 
   // Port-domain word 1 and the Follow_Up queue word: the two Follow_Up
-  // request bodies of a port and domain. A request word holds its ref_id
-  // above the body.
+  // request bodies of a port and domain, each with a TLV word of its own. A
+  // request word holds the low REQ_BODY_W bits of the body and its ref_id
+  // above them. Only a Follow_Up body is wider, by its TLV fields on top.
   localparam int unsigned PD_FUP_BODY = 1;
-  localparam int unsigned BODY_REF = TX_BODY_W;
+  localparam int unsigned REQ_BODY_W = 192;
+  localparam int unsigned BODY_REF = REQ_BODY_W;
 
   // Port-domain word 3: intervals and timers
   localparam int unsigned PD_TIMER = 3;
@@ -289,9 +291,13 @@ package wc_msg_pkg;
   endfunction
 
   // A request body and its ref_id as one context word
+  // Waiver: the bits above REQ_BODY_W are the TLV fields of a Follow_Up,
+  // which go to a word of their own
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [CTX_DATA_W-1:0] body_word(input logic [15:0] ref_id,
                                                       input logic [TX_BODY_W-1:0] body);
-    return CTX_DATA_W'({ref_id, body});
+    /* verilator lint_on UNUSEDSIGNAL */
+    return CTX_DATA_W'({ref_id, body[REQ_BODY_W-1:0]});
   endfunction
 
   // Interval in ticks of 2^-12 s is 2^shift; 127 stops a timer
