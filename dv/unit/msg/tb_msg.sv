@@ -226,10 +226,9 @@ module tb_msg;
     for (int i = count - 1; i >= 0; i--) q.push_back(value[8*i+:8]);
   endfunction
 
-  // TLV fields of domain word 0, which one-step Syncs carry, and of word 0 of
-  // each relay bank, which the Follow_Ups of that bank carry
+  // TLV fields of domain word 0, which one-step Syncs carry; a Follow_Up
+  // carries those of its own request
   logic [143:0] gm_fields[ND];
-  logic [143:0] relay_fields[ND][RELAY_BANKS];
 
   function automatic bytes_t model_frame(input wc_tx_kind_e kind, input int port, input int dom,
                                          input logic [15:0] seq, input wc_tx_body_fup_t fup,
@@ -308,9 +307,9 @@ module tb_msg;
         push(q, 24'h0080C2, 3);
         push(q, 24'h000001, 3);
         push(q, fup.rate_offset, 4);
-        push(q, relay_fields[dom][fup.bank][15:0], 2);
-        push(q, relay_fields[dom][fup.bank][111:16], 12);
-        push(q, relay_fields[dom][fup.bank][143:112], 4);
+        push(q, fup.tlv[15:0], 2);
+        push(q, fup.tlv[111:16], 12);
+        push(q, fup.tlv[143:112], 4);
       end
       TXK_PDELAY_REQ: begin
         push(q, 0, 10);
@@ -1266,7 +1265,7 @@ module tb_msg;
     b.correction  = {$urandom, $urandom};
     b.rate_offset = $urandom;
     b.sequence_id = seq;
-    b.bank = RELAY_BANK_W'($urandom);
+    b.tlv = {$urandom, $urandom, $urandom, $urandom, 16'($urandom)};
     return b;
   endfunction
 
@@ -1329,19 +1328,15 @@ module tb_msg;
     if (!write && !ctx_rsp_valid) fail("context read without a response");
   endtask
 
-  // Word 0 of a relay bank, with random origin and upstream sequenceId
-  task automatic load_relay_bank(input int dom, input int bank, input logic [143:0] fields);
+  // Both words of every relay bank of a domain rewritten with random data, as
+  // wc_sync does when it reuses the banks; returns the TLV fields of word 0
+  task automatic rewrite_relay_banks(input int dom, output logic [143:0] fields[RELAY_BANKS]);
     logic [CTX_DATA_W-1:0] word, back;
-    relay_fields[dom][bank] = fields;
-    word = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-    word[143:0] = fields;
-    ctx_access(1, ctx_relay_addr(DOMAIN_W'(dom), RELAY_BANK_W'(bank), 1'b0), word, back);
-  endtask
-
-  task automatic load_relay_banks();
-    for (int d = 0; d < ND; d++) begin
-      for (int b = 0; b < RELAY_BANKS; b++) begin
-        load_relay_bank(d, b, {$urandom, $urandom, $urandom, $urandom, 16'($urandom)});
+    for (int b = 0; b < RELAY_BANKS; b++) begin
+      for (int w = 0; w < 2; w++) begin
+        word = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        ctx_access(1, ctx_relay_addr(DOMAIN_W'(dom), RELAY_BANK_W'(b), w[0]), word, back);
+        if (w == 0) fields[b] = word[143:0];
       end
     end
   endtask
@@ -1451,7 +1446,6 @@ module tb_msg;
     rst_n = 1;
     // the context RAM is initialized before any request is taken
     wait_cycles(300);
-    load_relay_banks();
   endtask
 
   task automatic expect_count(input string what, input int got, input int want);
@@ -4324,71 +4318,99 @@ module tb_msg;
     check_tx_counts();
   endtask
 
-  // Follow_Ups of two relays of one port and domain, in banks whose word 0
-  // holds different TLV fields. Each carries the fields of its own bank, never
-  // those of domain word 0, which is rewritten between the two requests as a
-  // pairing does.
+  // Two Follow_Ups of one port and domain with different TLV fields wait
+  // behind a stalled MAC, while domain word 0 and the relay banks of the
+  // domain are rewritten between and after the takes. Each leaves with the
+  // fields of its own request. The second round finds the places swapped.
+  localparam int FUP_TLV_ROUNDS = 2;
+
   function automatic logic [143:0] tlv_on_wire(input logic [143:0] fields);
     return {fields[15:0], fields[111:16], fields[143:112]};
   endfunction
 
-  task automatic test_fup_bank();
+  task automatic test_fup_tlv();
     int p;
     int dom;
-    int bank[2];
     logic [15:0] seq[2];
     wc_tx_body_fup_t body[2];
+    logic [143:0] bank_fields[2][RELAY_BANKS];
+    logic [143:0] word_fields[2];
     bit second_done;
     p = 2;
     dom = 1;
-    bank = '{3, 9};
     load_gm_fields();
-    load_relay_bank(dom, bank[0], {$urandom, $urandom, $urandom, $urandom, 16'h1111});
-    load_relay_bank(dom, bank[1], {$urandom, $urandom, $urandom, $urandom, 16'h2222});
     for (int i = 0; i < 2; i++) begin
       send_sync(NP'(1 << p), dom, 16'h0710 + 16'(i));
       wait_reported(p, dom, i + 1);
       seq[i] = reported_seq[p][dom];
-      body[i] = random_fup(seq[i]);
-      body[i].bank = RELAY_BANK_W'(bank[i]);
     end
     drain();
-    fup_tlv_log[p][dom] = {};
 
-    // both wait behind a stalled MAC
-    ready_pct[p] = 0;
-    send_sync(NP'(1 << p), 0, 16'h0720);
-    send_sync(NP'(1 << p), 2, 16'h0721);
-    wait_cycles(60);
-    send_fup(p, dom, body[0], 1, 16'h0730);
-    load_gm_fields();
-    second_done = 0;
-    fork
-      begin
-        send_fup(p, dom, body[1], 1, 16'h0731);
-        second_done = 1;
-      end
-    join_none
-    wait_cycles(50);
-    ready_pct[p] = 100;
-    wait (second_done);
-    drain();
-
-    if (fup_tlv_log[p][dom].size() != 2) begin
-      fail($sformatf("%0d Follow_Ups sent, expected 2", fup_tlv_log[p][dom].size()));
-    end else begin
+    for (int round = 0; round < FUP_TLV_ROUNDS; round++) begin
+      fup_tlv_log[p][dom] = {};
       for (int i = 0; i < 2; i++) begin
-        if (fup_tlv_log[p][dom][i] != tlv_on_wire(relay_fields[dom][bank[i]])) begin
-          fail($sformatf("Follow_Up %0d: TLV fields %036x, expected %036x of bank %0d", i,
-                         fup_tlv_log[p][dom][i], tlv_on_wire(relay_fields[dom][bank[i]]),
-                         bank[i]));
+        body[i] = random_fup(seq[i]);
+        body[i].tlv[15:0] = 16'h1111 * 16'(i + 1);
+      end
+
+      // the second request goes behind the first, which waits for the MAC
+      // behind Syncs of the other domains
+      ready_pct[p] = 0;
+      send_sync(NP'(1 << p), 0, 16'h0720 + 16'(round));
+      send_sync(NP'(1 << p), 2, 16'h0728 + 16'(round));
+      wait_cycles(60);
+      send_fup(p, dom, body[0], 1, 16'h0730 + 16'(round));
+      load_gm_fields();
+      word_fields[0] = gm_fields[dom];
+      rewrite_relay_banks(dom, bank_fields[0]);
+      second_done = 0;
+      fork
+        begin
+          send_fup(p, dom, body[1], 1, 16'h0740 + 16'(round));
+          second_done = 1;
         end
-        if (fup_tlv_log[p][dom][i] == tlv_on_wire(gm_fields[dom])) begin
-          fail($sformatf("Follow_Up %0d carries the TLV fields of domain word 0", i));
+      join_none
+      wait_cycles(50);
+      if (!second_done) fail($sformatf("round %0d: second Follow_Up not taken", round));
+      load_gm_fields();
+      word_fields[1] = gm_fields[dom];
+      rewrite_relay_banks(dom, bank_fields[1]);
+      if (fup_tlv_log[p][dom].size() != 0) fail($sformatf("round %0d: a Follow_Up left early",
+                                                          round));
+      ready_pct[p] = 100;
+      wait (second_done);
+      drain();
+
+      if (fup_tlv_log[p][dom].size() != 2) begin
+        fail($sformatf("round %0d: %0d Follow_Ups sent, expected 2", round,
+                       fup_tlv_log[p][dom].size()));
+      end else begin
+        for (int i = 0; i < 2; i++) begin
+          logic [143:0] got;
+          got = fup_tlv_log[p][dom][i];
+          if (got != tlv_on_wire(body[i].tlv)) begin
+            fail($sformatf("round %0d: Follow_Up %0d: TLV fields %036x, expected %036x", round,
+                           i, got, tlv_on_wire(body[i].tlv)));
+          end
+          for (int k = 0; k < 2; k++) begin
+            if (got == tlv_on_wire(word_fields[k])) begin
+              fail($sformatf("round %0d: Follow_Up %0d carries the TLV fields of domain word 0",
+                             round, i));
+            end
+            for (int b = 0; b < RELAY_BANKS; b++) begin
+              if (got == tlv_on_wire(bank_fields[k][b])) begin
+                fail($sformatf("round %0d: Follow_Up %0d carries the TLV fields of bank %0d",
+                               round, i, b));
+              end
+            end
+          end
         end
       end
+      if (fup_bodies[p][dom].size() != 0) begin
+        fail($sformatf("round %0d: a Follow_Up body was not sent", round));
+      end
     end
-    if (fup_bodies[p][dom].size() != 0) fail("a Follow_Up body was not sent");
+    expect_count("Follow_Ups handed back", sync_handed_back, 0);
     expect_count("refused Follow_Ups", irq_refused, 0);
     check_tx_counts();
   endtask
@@ -4397,7 +4419,7 @@ module tb_msg;
     case (name)
       "fup_report_wait": test_fup_report_wait();
       "fup_queue": test_fup_queue();
-      "fup_bank": test_fup_bank();
+      "fup_tlv": test_fup_tlv();
       "role_return": test_role_return();
       "role_blip": test_role_blip();
       "role_pair": test_role_pair();
