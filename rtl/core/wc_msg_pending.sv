@@ -1,11 +1,13 @@
 // Transmit requests and the pending flags. A request sets a flag per port and
 // record (kind and domain) and writes its body into the context RAM. The ref_id
 // of a Sync request waits in one register until it is written to its domain's
-// ref word. A Follow_Up request is handed back while its flag is still pending
-// instead of replacing it. The scheduler picks one flag a cycle, by round robin over
-// ports with a free slot and, within a port, Follow_Ups first. The pick reserves
-// the slot and the record and hands the job to the builder. A Sync flag is only
-// picked on a master port, and it is withdrawn once its port leaves the master role.
+// ref word. Follow_Ups of a port and domain queue two deep, each place with a
+// body word and a TLV word, and a request that finds both places taken is
+// handed back. The scheduler picks one flag a cycle,
+// by round robin over ports with a free slot and, within a port, Follow_Ups
+// first. The pick reserves the slot and the record and hands the job to the
+// builder. A Sync flag is only picked on a master port, and it is withdrawn once
+// its port leaves the master role.
 module wc_msg_pending
   import wc_pkg::*;
   import wc_msg_pkg::*;
@@ -61,6 +63,7 @@ module wc_msg_pending
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                   pick_valid,
     output job_t                                   pick_job,
+    output logic     [        NP-1:0][ND-1:0]      fup_head,
     output logic                                   sync_ref_valid,
     output logic     [  DOMAIN_W-1:0]              sync_ref_domain,
     output logic     [          15:0]              sync_ref_id,
@@ -92,6 +95,12 @@ module wc_msg_pending
   localparam int unsigned SRC_PDELAY = 1;
   localparam int unsigned SRC_BMCA = 2;
 
+  // Bodies kept in the context RAM fit below the ref_id of their word
+  if ($bits(wc_tx_body_pdelay_t) > REQ_BODY_W ||
+      $bits(wc_tx_body_fup_t) - FUP_TLV_W > REQ_BODY_W) begin : g_body_width
+    $error("a request body does not fit its context word");
+  end
+
   logic [NP-1:0][NUM_REC-1:0] pending;
 
   // Scheduler outputs, used by the Sync source to see a Sync pick
@@ -122,6 +131,20 @@ module wc_msg_pending
     return value;
   endfunction
 
+  // A port and domain's bit, zero beyond NP and ND
+  function automatic logic pd_bit_at(input logic [NP-1:0][ND-1:0] vector,
+                                     input logic [PORT_W-1:0] port,
+                                     input logic [DOMAIN_W-1:0] domain);
+    logic value;
+    value = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d < ND; d++) begin
+        value = value | (vector[p][d] && 32'(port) == p && 32'(domain) == d);
+      end
+    end
+    return value;
+  endfunction
+
   function automatic logic [PORT_W-1:0] first_port(input logic [MAX_PORTS-1:0] mask);
     for (int p = 0; p < NP; p++) if (mask[p]) return PORT_W'(p);
     return '0;
@@ -144,6 +167,25 @@ module wc_msg_pending
          rec_index(build_job.kind, build_job.domain) == index);
   endfunction
 
+  // Follow_Up queue. The pending Follow_Up of a port and domain is its flag,
+  // or its job once picked, and one more request can wait behind it. Place 0
+  // is port-domain word 1 with its TLV word, place 1 the queue word with its
+  // own, and fup_head names the place of the older one. Once the older one has
+  // been built or abandoned, the newer one becomes pending in its place.
+  logic [NP-1:0][ND-1:0] fup_queued;
+  logic [NP-1:0][ND-1:0] fup_building;
+  logic [NP-1:0][ND-1:0] fup_promote;
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d < ND; d++) begin
+        fup_building[p][d] = busy_with(PORT_W'(p), rec_idx_t'(REC_FUP) + rec_idx_t'(d));
+        fup_promote[p][d] = fup_queued[p][d] && !fup_building[p][d] &&
+            !pending[p][rec_idx_t'(REC_FUP)+rec_idx_t'(d)];
+      end
+    end
+  end
+
   // Sync source
   logic                  pdelay_hold;
   logic     [PORT_W-1:0] sync_port;
@@ -155,7 +197,11 @@ module wc_msg_pending
   logic                  sync_is_fup;
   logic                  sync_port_ok;
   logic                  sync_conflict;
+  logic                  sync_fup_queued;
+  logic                  sync_fup_head;
+  logic                  sync_place;
   logic                  sync_write;
+  logic                  sync_tlv_written;
   logic                  sync_ref_room;
   logic                  sync_reason_room;
   logic                  sync_evt_cancel;
@@ -169,6 +215,17 @@ module wc_msg_pending
   /* verilator lint_off UNUSEDSIGNAL */
   wc_tx_body_onestep_t   sync_body;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Waiver: only the TLV fields are read from this view, the body word takes
+  // the rest from the request as it is
+  /* verilator lint_off UNUSEDSIGNAL */
+  wc_tx_body_fup_t       sync_fup_body;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A Follow_Up take writes the TLV word of its place in one cycle and the
+  // body word in a later one, and is taken with the second write. The offer
+  // stays unchanged until taken, so only the place of the first write is kept.
+  logic                  fup_tlv_done;
+  logic                  fup_tlv_place;
 
   always_comb begin
     sync_port = first_port(sync_tx.port_mask);
@@ -176,6 +233,7 @@ module wc_msg_pending
     sync_is_sync = sync_tx.kind == TXK_SYNC;
     sync_is_fup = sync_tx.kind == TXK_FOLLOW_UP;
     sync_body = wc_tx_body_onestep_t'(sync_tx.body);
+    sync_fup_body = wc_tx_body_fup_t'(sync_tx.body);
     sync_one_step = sync_is_sync && !sync_tx.cancel && sync_body.one_step;
     sync_port_ok = bit_at(port_up, sync_port) && 32'(sync_tx.domain) < ND;
     for (int p = 0; p < NP; p++) begin
@@ -186,14 +244,19 @@ module wc_msg_pending
       sync_event[p] = sync_hit[p] &&
           ((sync_tx.cancel || sync_one_step) ? sync_tx.port_mask[p] && port_up[p] : 1'b1);
     end
+    // A Follow_Up that finds the pending place of its port and domain taken
+    // goes into the queue place
     sync_conflict = busy_with(sync_port, sync_rec) || pending_at(sync_port, sync_rec);
-    sync_write = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && !sync_conflict &&
+    sync_fup_queued = pd_bit_at(fup_queued, sync_port, sync_tx.domain);
+    sync_fup_head = pd_bit_at(fup_head, sync_port, sync_tx.domain);
+    sync_place = fup_tlv_done ? fup_tlv_place : sync_conflict ^ sync_fup_head;
+    sync_write = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && !sync_fup_queued &&
         !req_evt_valid[SRC_SYNC];
     sync_discard = sync_tx_valid && init_done && !sync_is_sync &&
         !(sync_is_fup && sync_port_ok) && !req_evt_valid[SRC_SYNC];
-    // A Follow_Up that meets its own port and domain still pending or in the
-    // builder is handed back, so wc_sync can send other ports meanwhile
-    sync_hand_back = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && sync_conflict;
+    // A Follow_Up that finds both places taken is handed back, so wc_sync can
+    // send other ports meanwhile
+    sync_hand_back = sync_tx_valid && init_done && sync_is_fup && sync_port_ok && sync_fup_queued;
     // a ref_id of another domain still waiting for its write holds a request
     sync_ref_room = sync_tx.cancel || !sync_ref_valid || sync_ref_domain == sync_tx.domain;
     sync_reason_room = sync_evt_valid == '0 || sync_evt_cancel == sync_tx.cancel;
@@ -214,10 +277,11 @@ module wc_msg_pending
       sync_accept = sync_tx_valid && init_done && (sync_event & sync_evt_valid) == '0 &&
           sync_reason_room && sync_ref_room && (sync_tx.cancel || !sync_domain_busy);
     end else if (sync_is_fup && sync_port_ok) begin
-      sync_accept = sync_write && ram_grant && !pdelay_hold;
+      sync_accept = sync_write && fup_tlv_done && ram_grant && !pdelay_hold;
     end else begin
       sync_accept = sync_discard;
     end
+    sync_tlv_written = sync_write && !fup_tlv_done && ram_grant && !pdelay_hold;
   end
 
   assign sync_tx_ready = sync_accept || sync_hand_back;
@@ -322,8 +386,15 @@ module wc_msg_pending
     end else if (sync_write) begin
       ram_op.valid = 1'b1;
       ram_op.write = 1'b1;
-      ram_op.addr  = ctx_pd_addr(sync_port, sync_tx.domain, 2'(PD_FUP_BODY));
-      ram_op.wdata = {48'b0, sync_tx.ref_id, sync_tx.body};
+      if (fup_tlv_done) begin
+        ram_op.addr  = fup_body_addr(sync_port, sync_tx.domain, sync_place);
+        ram_op.wdata = body_word(sync_tx.ref_id, sync_tx.body);
+      end else begin
+        // the place decides late, so it picks between two finished sums
+        ram_op.addr  = sync_place ? ctx_fup_tlv_addr(sync_port, sync_tx.domain, 1'b1) :
+            ctx_fup_tlv_addr(sync_port, sync_tx.domain, 1'b0);
+        ram_op.wdata = CTX_DATA_W'(sync_fup_body.tlv);
+      end
     end else if (pdelay_write) begin
       ram_op.valid = 1'b1;
       unique case (pdelay_tx.kind)
@@ -340,12 +411,12 @@ module wc_msg_pending
           ram_op.addr  = ctx_port_addr(pdelay_port, 2'(PORT_PDFUP_BODY));
         end
       endcase
-      ram_op.wdata = {48'b0, pdelay_tx.ref_id, pdelay_tx.body};
+      ram_op.wdata = body_word(pdelay_tx.ref_id, pdelay_tx.body);
     end else if (sync_ref_valid) begin
       ram_op.valid = 1'b1;
       ram_op.write = 1'b1;
       ram_op.addr  = sync_ref_addr(sync_ref_domain);
-      ram_op.wdata = {48'b0, sync_ref_id, TX_BODY_W'(0)};
+      ram_op.wdata = body_word(sync_ref_id, '0);
     end
   end
 
@@ -356,6 +427,18 @@ module wc_msg_pending
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pdelay_hold <= 1'b0;
     else pdelay_hold <= !pdelay_hold && ram_grant && ram_op.hold;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fup_tlv_done  <= 1'b0;
+      fup_tlv_place <= 1'b0;
+    end else if (sync_tlv_written) begin
+      fup_tlv_done  <= 1'b1;
+      fup_tlv_place <= sync_place;
+    end else if (!sync_tx_valid || sync_tx_ready) begin
+      fup_tlv_done <= 1'b0;
+    end
   end
 
   // BMCA source: one Announce or Signaling request at a time. It is held,
@@ -547,7 +630,9 @@ module wc_msg_pending
           sync_ref_id     <= sync_tx.ref_id;
         end
       end
-      if (sync_accept && sync_is_fup && sync_port_ok) pending[sync_port][sync_rec] <= 1'b1;
+      if (sync_accept && sync_is_fup && sync_port_ok && !sync_conflict) begin
+        pending[sync_port][sync_rec] <= 1'b1;
+      end
       if (pdelay_accept && pdelay_kind_ok && pdelay_port_ok) begin
         pending[pdelay_port][pdelay_rec] <= 1'b1;
       end
@@ -555,7 +640,34 @@ module wc_msg_pending
       for (int p = 0; p < NP; p++) begin
         if (withdraw[p]) pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(leave_domain[p])] <= 1'b0;
         if (os_flag_set[p]) pending[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(os_load_domain)] <= 1'b1;
+        for (int d = 0; d < ND; d++) begin
+          if (fup_promote[p][d]) pending[p][rec_idx_t'(REC_FUP)+rec_idx_t'(d)] <= 1'b1;
+        end
         if (!port_up[p]) pending[p] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fup_queued <= '0;
+      fup_head   <= '0;
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        for (int d = 0; d < ND; d++) begin
+          if (fup_promote[p][d]) begin
+            fup_queued[p][d] <= 1'b0;
+            fup_head[p][d]   <= !fup_head[p][d];
+          end
+          // A take that finds no Follow_Up before it names its own place,
+          // which may be the other one if the older left after the TLV write
+          if (sync_accept && sync_is_fup && sync_port_ok && 32'(sync_port) == p &&
+              32'(sync_tx.domain) == d) begin
+            if (sync_conflict) fup_queued[p][d] <= 1'b1;
+            else fup_head[p][d] <= sync_place;
+          end
+        end
+        if (!port_up[p]) fup_queued[p] <= '0;
       end
     end
   end
@@ -704,14 +816,42 @@ module wc_msg_pending
   assert property (@(posedge clk) disable iff (!rst_n)
       flag_pick && pick_job.kind == TXK_SYNC |-> !left_master[pick_job.port][pick_job.domain]);
 
-  // a Follow_Up request is handed back while its flag is pending and never replaces it
-  a_fup_not_replaced :
+  // a Follow_Up request never overwrites a body that is still to be built
+  a_fup_place_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync_accept && sync_is_fup && sync_port_ok |-> !pending[sync_port][sync_rec]);
+      sync_accept && sync_is_fup && sync_port_ok |-> !sync_fup_queued);
+
+  // a Follow_Up is taken with its body write, after the TLV write of the same
+  // place, and one that goes behind the pending one takes the other place
+  a_fup_tlv_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_accept && sync_is_fup && sync_port_ok |-> fup_tlv_done);
+
+  a_fup_tlv_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_accept && sync_is_fup && sync_port_ok && sync_conflict |-> sync_place != sync_fup_head);
+
+  a_fup_tlv_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fup_tlv_done |-> sync_tx_valid && $stable(sync_tx));
 
   a_sync_hand_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync_hand_back |-> sync_is_fup && !sync_accept);
+      sync_hand_back |-> sync_is_fup && !sync_accept && sync_fup_queued);
+
+  for (genvar p = 0; p < NP; p++) begin : g_fup
+    for (genvar d = 0; d < ND; d++) begin : g_domain
+      // the older Follow_Up is pending or in the builder, never both
+      a_fup_one_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(pending[p][rec_idx_t'(REC_FUP)+rec_idx_t'(d)] && fup_building[p][d]));
+
+      a_fup_promoted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fup_promote[p][d] && port_up[p] |=> pending[p][rec_idx_t'(REC_FUP)+rec_idx_t'(d)] &&
+          !fup_queued[p][d]);
+    end
+  end
 `endif
 
   /* verilator lint_on WIDTHTRUNC */

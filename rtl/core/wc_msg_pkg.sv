@@ -76,9 +76,13 @@ package wc_msg_pkg;
   localparam int unsigned PD_GUARD_PREV_VALID = 112;
   localparam int unsigned PD_GUARD_PREV_EPOCH = 113;
 
-  // Port-domain word 1: Follow_Up request body and ref_id
+  // Port-domain word 1 and the Follow_Up queue word: the two Follow_Up
+  // request bodies of a port and domain, each with a TLV word of its own. A
+  // request word holds the low REQ_BODY_W bits of the body and its ref_id
+  // above them. Only a Follow_Up body is wider, by its TLV fields on top.
   localparam int unsigned PD_FUP_BODY = 1;
-  localparam int unsigned BODY_REF = 192;
+  localparam int unsigned REQ_BODY_W = 192;
+  localparam int unsigned BODY_REF = REQ_BODY_W;
 
   // Port-domain word 3: intervals and timers
   localparam int unsigned PD_TIMER = 3;
@@ -109,8 +113,8 @@ package wc_msg_pkg;
 
   // Domain timer and Sync ref_id words sit in the free space above the domain
   // contexts; a ref_id word holds the ref_id at BODY_REF, as a request word does
-  localparam logic [CTX_ADDR_W-1:0] CTX_DOMAIN_TIMER_BASE = 8'd224;
-  localparam logic [CTX_ADDR_W-1:0] CTX_SYNC_REF_BASE = 8'd228;
+  localparam logic [CTX_ADDR_W-1:0] CTX_DOMAIN_TIMER_BASE = CTX_ADDR_W'(224);
+  localparam logic [CTX_ADDR_W-1:0] CTX_SYNC_REF_BASE = CTX_ADDR_W'(228);
 
   // Reset values of the stored intervals
   localparam logic [7:0] LOG_SYNC_RESET = 8'hFD;
@@ -277,6 +281,23 @@ package wc_msg_pkg;
 
   function automatic logic [CTX_ADDR_W-1:0] sync_ref_addr(input logic [DOMAIN_W-1:0] domain);
     return CTX_SYNC_REF_BASE + CTX_ADDR_W'(domain);
+  endfunction
+
+  // Word of a Follow_Up body: port-domain word 1, or the queue word
+  function automatic logic [CTX_ADDR_W-1:0] fup_body_addr(input logic [PORT_W-1:0] port,
+                                                          input logic [DOMAIN_W-1:0] domain,
+                                                          input logic in_queue);
+    return in_queue ? ctx_fup_queue_addr(port, domain) : ctx_pd_addr(port, domain, 2'(PD_FUP_BODY));
+  endfunction
+
+  // A request body and its ref_id as one context word
+  // Waiver: the bits above REQ_BODY_W are the TLV fields of a Follow_Up,
+  // which go to a word of their own
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CTX_DATA_W-1:0] body_word(input logic [15:0] ref_id,
+                                                      input logic [TX_BODY_W-1:0] body);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return CTX_DATA_W'({ref_id, body[REQ_BODY_W-1:0]});
   endfunction
 
   // Interval in ticks of 2^-12 s is 2^shift; 127 stops a timer
