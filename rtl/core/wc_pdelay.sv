@@ -197,7 +197,7 @@ module wc_pdelay
     tx.kind = txr_kind;
     tx.cancel = 1'b0;
     tx.ref_id = {11'h000, txr_parity, txr_port};
-    if (txr_kind != TXK_PDELAY_REQ) tx.body = txr_body;
+    if (txr_kind != TXK_PDELAY_REQ) tx.body = TX_BODY_W'(txr_body);
   end
 
   // Counter event queue
