@@ -3,8 +3,8 @@
 // domain in flops and requests the relayed Syncs at once (wc_sync_control).
 // Egress reports and paired Follow_Ups start jobs that run their ALU chains in
 // parallel (wc_sync_jobs). The wide per-domain terms of the Follow_Up live in
-// the context RAM and in one loaded context register (wc_sync_context), which
-// the jobs of one domain share.
+// the relay banks of the context RAM and in one loaded context register
+// (wc_sync_context), which the jobs of one relay share.
 module wc_sync
   import wc_pkg::*;
   import wc_sync_pkg::*;
@@ -108,10 +108,11 @@ module wc_sync
   logic              [        15:0]            held_sequence        [ND];
   logic              [      ND-1:0]            domain_reset;
   logic              [      ND-1:0]            domain_advance;
-  logic              [        15:0]            prev_sequence        [ND];
-  logic              [      ND-1:0]            prev_valid;
+  logic              [      ND-1:0]            domain_clear;
   logic              [      ND-1:0]            domain_stamping;
-  logic              [      ND-1:0]            domain_prev_wait;
+  logic                                        wait_found;
+  logic              [DOMAIN_W-1:0]            wait_domain;
+  logic              [   GEN_W-1:0]            wait_gen;
   logic              [      ND-1:0][GEN_W-1:0] domain_gen;
   logic              [      ND-1:0]            domain_relay_ok;
   logic              [      ND-1:0]            domain_stamped;
@@ -124,6 +125,8 @@ module wc_sync
   logic              [W0_TLV_W-1:0]            context_tlv;
   logic              [DOMAIN_W-1:0]            context_domain;
   logic              [   GEN_W-1:0]            context_gen;
+  logic              [DOMAIN_W-1:0]            loader_domain;
+  logic              [   GEN_W-1:0]            loader_gen;
   logic                                        context_ready;
   logic                                        context_paired;
   logic                                        context_rate_ok;
@@ -159,7 +162,8 @@ module wc_sync
   logic                                job_start           [JOBS];
   wc_sync_job_start_t                  job_start_data;
   logic                                job_stale           [JOBS];
-  logic                                job_previous        [JOBS];
+  logic                                job_busy            [JOBS];
+  logic                                job_old             [JOBS];
   logic                                job_holds_relay     [JOBS];
   logic               [     GEN_W-1:0] job_gen             [JOBS];
   logic               [    PORT_W-1:0] job_port            [JOBS];
@@ -239,7 +243,8 @@ module wc_sync
       .domain_sending      (domain_sending),
       .domain_slot_sending (domain_slot_sending),
       .domain_stamping     (domain_stamping),
-      .job_previous        (job_previous),
+      .job_busy            (job_busy),
+      .job_old             (job_old),
       .job_holds_relay     (job_holds_relay),
       .job_gen             (job_gen),
       .job_port            (job_port),
@@ -260,10 +265,9 @@ module wc_sync
       .sync_state          (sync_state),
       .ingress_ok          (ingress_ok),
       .held_sequence       (held_sequence),
-      .prev_sequence       (prev_sequence),
-      .prev_valid_bits     (prev_valid),
       .domain_reset        (domain_reset),
       .domain_advance      (domain_advance),
+      .domain_clear        (domain_clear),
       .domain_gen          (domain_gen),
       .domain_relay_ok     (domain_relay_ok),
       .domain_stamped      (domain_stamped),
@@ -274,6 +278,8 @@ module wc_sync
       .context_idle        (context_idle),
       .context_domain      (context_domain),
       .context_gen         (context_gen),
+      .loader_domain       (loader_domain),
+      .loader_gen          (loader_gen),
       .context_sequence    (context_sequence),
       .context_origin      (context_origin),
       .context_tlv         (context_tlv),
@@ -314,8 +320,11 @@ module wc_sync
       .domain_sending     (domain_sending),
       .domain_slot_sending(domain_slot_sending),
       .domain_stamping    (domain_stamping),
-      .domain_prev_wait   (domain_prev_wait),
-      .job_previous       (job_previous),
+      .wait_found         (wait_found),
+      .wait_domain        (wait_domain),
+      .wait_gen           (wait_gen),
+      .job_busy           (job_busy),
+      .job_old            (job_old),
       .job_holds_relay    (job_holds_relay),
       .job_gen            (job_gen),
       .job_port           (job_port),
@@ -401,11 +410,12 @@ module wc_sync
       .anchor            (anchor),
       .domain_reset      (domain_reset),
       .domain_advance    (domain_advance),
-      .prev_valid        (prev_valid),
-      .prev_wait         (domain_prev_wait),
+      .domain_clear      (domain_clear),
       .held_sequence     (held_sequence),
-      .prev_sequence     (prev_sequence),
       .users             (any_context_user),
+      .wait_found        (wait_found),
+      .wait_domain       (wait_domain),
+      .wait_gen          (wait_gen),
       .fup_active        (fup_job_active),
       .pair_request      (pair_request),
       .pair_load         (pair_load),
@@ -433,6 +443,8 @@ module wc_sync
       .rate_wdata        (rate_wdata),
       .idle              (context_idle),
       .pair_granted      (context_pair_granted),
+      .loader_domain     (loader_domain),
+      .loader_gen        (loader_gen),
       .context_domain    (context_domain),
       .context_gen       (context_gen),
       .context_ready     (context_ready),

@@ -1,7 +1,7 @@
 // Loaded context of the Sync relay: the Follow_Up terms of one relay, shared
 // by its jobs. The loader drains the jobs that use the context before it hands
-// the context to a pairing Follow_Up or reloads it from the context RAM for
-// another relay whose egress records or previous-relay jobs are waiting.
+// the context to a pairing Follow_Up or reloads it from the relay's bank in the
+// context RAM for another relay whose egress records or waiting jobs need it.
 module wc_sync_context
   import wc_pkg::*;
   import wc_sync_pkg::*;
@@ -24,11 +24,14 @@ module wc_sync_context
     /* verilator lint_on UNUSEDSIGNAL */
     input logic            [ND-1:0]            domain_reset,
     input logic            [ND-1:0]            domain_advance,
-    input logic            [ND-1:0]            prev_valid,
-    input logic            [ND-1:0]            prev_wait,
+    input logic            [ND-1:0]            domain_clear,
     input logic            [  15:0]            held_sequence [ND],
-    input logic            [  15:0]            prev_sequence [ND],
     input logic                                users,
+
+    // Job that waits for its relay to be loaded
+    input logic                wait_found,
+    input logic [DOMAIN_W-1:0] wait_domain,
+    input logic [   GEN_W-1:0] wait_gen,
     input logic                                fup_active,
 
     input logic                    pair_request,
@@ -63,6 +66,8 @@ module wc_sync_context
 
     output logic                    idle,
     output logic                    pair_granted,
+    output logic     [DOMAIN_W-1:0] loader_domain,
+    output logic     [   GEN_W-1:0] loader_gen,
     output logic     [DOMAIN_W-1:0] context_domain,
     output logic     [   GEN_W-1:0] context_gen,
     output logic                    context_ready,
@@ -83,8 +88,8 @@ module wc_sync_context
     LD_DRAIN,
     LD_GRANT,
     LD_PAIR_READ,
+    LD_READ0,
     LD_READ1,
-    LD_READ2,
     LD_WAIT
   } loader_e;
 
@@ -93,13 +98,13 @@ module wc_sync_context
   logic                   rate_seen;
   logic                   base_seen;
   logic                   terms_current;
-  logic    [DOMAIN_W-1:0] loader_domain;
-  logic    [   GEN_W-1:0] loader_gen;
   logic    [         1:0] loader_got;
+  logic                   loader_origin;
   logic                   loader_pair;
   logic    [DOMAIN_W-1:0] reload_domain;
+  logic    [   GEN_W-1:0] reload_gen;
   logic                   reload_found;
-  logic                   reload_previous;
+  logic                   reload_wait;
   logic                   context_needed;
 
   assign idle = loader == LD_IDLE;
@@ -121,54 +126,54 @@ module wc_sync_context
   assign anchor_load   = loader == LD_DRAIN && !users && !loader_pair && origin[loader_domain];
   assign loader_anchor = anchor[loader_domain];
 
-  // The ref_id of an origination is the held sequenceId of its domain, or the
-  // previous one once the next origination has been taken. We copy it at the
-  // load, because the jobs offer their requests from the loaded context and
-  // the sequencer may move both sequenceIds while a request waits.
-  logic [15:0] loader_sequence;
+  // The ref_id of the current origination is the held sequenceId of its
+  // domain. We copy it at the load, because the jobs offer their requests from
+  // the loaded context and the sequencer may move it while a request waits.
+  // An old origination reads its ref_id from its bank word 0.
+  logic loader_current;
 
-  assign loader_sequence = loader_gen == gen[loader_domain] ? held_sequence[loader_domain] :
-      prev_sequence[loader_domain];
+  assign loader_current = loader_gen == gen[loader_domain];
 
-  // Context reads: the ingress word and the terms word of the relay's bank
+  // Context reads: word 0 and word 1 of the relay's bank, and for a pairing
+  // only the ingress time in word 1
   always_comb begin
-    read_want = loader inside {LD_PAIR_READ, LD_READ1, LD_READ2};
-    read_word = loader == LD_READ2 ? 2'd2 : 2'd1;
-    read_addr = loader == LD_READ2 ? terms_addr(loader_domain, loader_gen[0]) :
-        ingress_addr(loader_domain, loader_gen[0]);
+    read_want = loader inside {LD_PAIR_READ, LD_READ0, LD_READ1};
+    read_word = loader == LD_READ0 ? READ_ORIGIN : loader == LD_READ1 ? READ_TERMS : READ_INGRESS;
+    read_addr = ctx_relay_addr(loader_domain, loader_gen, loader != LD_READ0);
   end
 
-  // A relay is still there in the next cycle: the current one unless it is
-  // cleared, and the previous one unless a new relay follows
+  // A relay is still there in the next cycle: the current one unless it ends,
+  // and an old one unless the domain is cleared
   function automatic logic relay_lives(input logic [DOMAIN_W-1:0] domain,
                                        input logic [GEN_W-1:0] relay_gen);
-    return (relay_gen == gen[domain] && relay_ok[domain] && !domain_reset[domain]) ||
-        (relay_gen == gen[domain] - GEN_W'(1) && prev_valid[domain] && !domain_advance[domain]);
+    return relay_gen == gen[domain] ? relay_ok[domain] && !domain_reset[domain] :
+        !domain_clear[domain];
   endfunction
 
-  // Relay to reload. Jobs of a previous relay hold their slots while they
-  // wait, so they come first, even before the stamped records of a loaded
-  // current relay, which need a free slot to be read back.
+  // Relay to reload. Waiting jobs hold their slots, so they come first, even
+  // before the stamped records of a loaded current relay, which need a free
+  // slot to be read back.
   always_comb begin
     logic loaded_current;
     loaded_current = context_gen == gen[context_domain];
-    context_needed = context_ready && (loaded_current ? stamped_any[context_domain] :
-                                       prev_wait[context_domain]);
+    context_needed = context_ready && loaded_current && stamped_any[context_domain];
     reload_found = 1'b0;
     reload_domain = '0;
-    reload_previous = 1'b0;
+    reload_gen = '0;
     for (int d = ND - 1; d >= 0; d--) begin
       if (relay_ok[d] && stamped_any[d] &&
           !(context_ready && context_domain == DOMAIN_W'(d) && loaded_current)) begin
         reload_found = 1'b1;
         reload_domain = DOMAIN_W'(d);
-        reload_previous = 1'b0;
+        reload_gen = gen[d];
       end
-      if (prev_wait[d] && !(context_ready && context_domain == DOMAIN_W'(d) && !loaded_current)) begin
-        reload_found = 1'b1;
-        reload_domain = DOMAIN_W'(d);
-        reload_previous = 1'b1;
-      end
+    end
+    reload_wait = wait_found &&
+        !(context_ready && context_domain == wait_domain && context_gen == wait_gen);
+    if (reload_wait) begin
+      reload_found = 1'b1;
+      reload_domain = wait_domain;
+      reload_gen = wait_gen;
     end
   end
 
@@ -178,6 +183,7 @@ module wc_sync_context
       loader_domain      <= '0;
       loader_gen         <= '0;
       loader_got         <= '0;
+      loader_origin      <= 1'b0;
       loader_pair        <= 1'b0;
       context_domain     <= '0;
       context_gen        <= '0;
@@ -193,22 +199,29 @@ module wc_sync_context
           loader        <= LD_DRAIN;
           loader_pair   <= 1'b1;
           context_ready <= 1'b0;
-        end else if (reload_found && !fup_active && (reload_previous || !context_needed)) begin
+        end else if (reload_found && !fup_active && (reload_wait || !context_needed)) begin
           loader        <= LD_DRAIN;
           loader_pair   <= 1'b0;
           loader_domain <= reload_domain;
-          loader_gen    <= gen[reload_domain] - GEN_W'(reload_previous);
+          loader_gen    <= reload_gen;
           context_ready <= 1'b0;
         end
+        // An old origination still needs its ref_id from bank word 0
         LD_DRAIN:
-        if (anchor_load) begin
+        if (anchor_load && loader_current) begin
           loader <= LD_IDLE;
           context_domain <= loader_domain;
           context_gen <= loader_gen;
           context_ready <= relay_lives(loader_domain, loader_gen);
+        end else if (anchor_load) begin
+          loader        <= LD_READ0;
+          loader_got    <= 2'b10;
+          loader_origin <= 1'b1;
+          context_ready <= 1'b0;
         end else if (!users) begin
-          loader        <= loader_pair ? LD_GRANT : LD_READ1;
+          loader        <= loader_pair ? LD_GRANT : LD_READ0;
           loader_got    <= '0;
+          loader_origin <= 1'b0;
           context_ready <= 1'b0;
         end
         LD_GRANT:
@@ -226,8 +239,8 @@ module wc_sync_context
           loader <= LD_IDLE;
         end
         LD_PAIR_READ: if (read_grant) loader <= LD_IDLE;
-        LD_READ1: if (read_grant) loader <= LD_READ2;
-        LD_READ2: if (read_grant) loader <= LD_WAIT;
+        LD_READ0: if (read_grant) loader <= loader_got[1] ? LD_WAIT : LD_READ1;
+        LD_READ1: if (read_grant) loader <= LD_WAIT;
         // A clearing in this cycle has not reached gen yet, so it is checked here
         LD_WAIT:
         if (loader_got == 2'b11) begin
@@ -252,18 +265,19 @@ module wc_sync_context
       end
 
       if (rsp_valid) begin
-        loader_got[rsp_word[1]] <= 1'b1;
-        if (rsp_word == 2'd1) context_ingress_ok <= 1'b1;
+        if (rsp_word == READ_ORIGIN) loader_got[0] <= 1'b1;
+        if (rsp_word == READ_TERMS) loader_got[1] <= 1'b1;
+        if (rsp_word != READ_ORIGIN) context_ingress_ok <= 1'b1;
       end
 
       if (terms_done && context_domain == terms_domain && context_gen == terms_gen) begin
         context_ready <= 1'b1;
       end
 
-      // The loaded relay ends when it is cleared, or, as the previous one,
-      // when a new relay follows
+      // The loaded relay ends when it is replaced or cleared, or, as an old
+      // one, when the domain is cleared
       if (context_gen == gen[context_domain] ? domain_reset[context_domain] :
-          domain_advance[context_domain]) begin
+          domain_clear[context_domain]) begin
         context_ready <= 1'b0;
       end
     end
@@ -281,7 +295,7 @@ module wc_sync_context
       context_rate <= loader_anchor.rate;
       context_origin <= {loader_anchor.domain_time.sec, 2'b00, loader_anchor.domain_time.ns};
       context_base <= 64'(loader_anchor.domain_time.frac);
-      context_sequence <= loader_sequence;
+      context_sequence <= held_sequence[loader_domain];
     end
     if (pair_load) begin
       context_sequence <= pair_sequence;
@@ -294,13 +308,16 @@ module wc_sync_context
       context_rate <= pair_rate;
     end
     if (rsp_valid) begin
-      if (rsp_word == 2'd1) begin
-        context_ingress <= rsp_data[TIME_W-1:0];
+      // An origination keeps the anchor's domain time as its origin
+      if (rsp_word == READ_ORIGIN) begin
+        if (!loader_origin) context_origin <= rsp_data[W0_ORIGIN_LSB+:80];
+        context_sequence <= rsp_data[W0_SEQUENCE_LSB+:16];
       end else begin
-        context_base     <= rsp_data[63:0];
-        context_rate     <= rsp_data[W2_RATE_LSB+:32];
-        context_origin   <= rsp_data[TERMS_ORIGIN_LSB+:80];
-        context_sequence <= rsp_data[TERMS_SEQUENCE_LSB+:16];
+        context_ingress <= rsp_data[TIME_W-1:0];
+      end
+      if (rsp_word == READ_TERMS) begin
+        context_base <= rsp_data[BANK_BASE_LSB+:64];
+        context_rate <= rsp_data[BANK_RATE_LSB+:32];
       end
     end
     if (base_write) context_base <= base_wdata;
@@ -312,12 +329,12 @@ module wc_sync_context
       LD_PAIR_READ} || fup_active);
   assert property (@(posedge clk) disable iff (!rst_n) pair_accept |-> loader == LD_GRANT);
   assert property (@(posedge clk) disable iff (!rst_n) pair_load |-> loader == LD_GRANT);
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_word inside {2'd1, 2'd2});
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_word inside {READ_ORIGIN,
+      READ_INGRESS, READ_TERMS});
   assert property (@(posedge clk) disable iff (!rst_n) read_want && !read_grant |=> $stable(
       read_addr
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) context_ready |->
-      context_gen == gen[context_domain] ||
-      (prev_valid[context_domain] && context_gen == gen[context_domain] - GEN_W'(1)));
+  assert property (@(posedge clk) disable iff (!rst_n) loader inside {LD_READ0, LD_READ1, LD_WAIT}
+      |-> !loader_pair);
 
 endmodule

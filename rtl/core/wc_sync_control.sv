@@ -62,7 +62,8 @@ module wc_sync_control
     input  logic               [       ND-1:0] domain_sending,
     input  logic               [       ND-1:0] domain_slot_sending,
     input  logic               [       ND-1:0] domain_stamping,
-    input  logic                               job_previous       [JOBS],
+    input  logic                               job_busy           [JOBS],
+    input  logic                               job_old            [JOBS],
     input  logic                               job_holds_relay    [JOBS],
     input  logic               [    GEN_W-1:0] job_gen            [JOBS],
     input  logic               [   PORT_W-1:0] job_port           [JOBS],
@@ -85,10 +86,9 @@ module wc_sync_control
     output wc_sync_state_e                        sync_state     [ND],
     output logic                                  ingress_ok     [ND],
     output logic              [  15:0]            held_sequence  [ND],
-    output logic              [  15:0]            prev_sequence  [ND],
-    output logic              [ND-1:0]            prev_valid_bits,
     output logic              [ND-1:0]            domain_reset,
     output logic              [ND-1:0]            domain_advance,
+    output logic              [ND-1:0]            domain_clear,
     output logic              [ND-1:0][GEN_W-1:0] domain_gen,
     output logic              [ND-1:0]            domain_relay_ok,
     output logic              [ND-1:0]            domain_stamped,
@@ -101,6 +101,8 @@ module wc_sync_control
     input  logic                    context_idle,
     input  logic     [DOMAIN_W-1:0] context_domain,
     input  logic     [   GEN_W-1:0] context_gen,
+    input  logic     [DOMAIN_W-1:0] loader_domain,
+    input  logic     [   GEN_W-1:0] loader_gen,
     input  logic     [        15:0] context_sequence,
     input  wc_ts80_t                context_origin,
     input  logic     [W0_TLV_W-1:0] context_tlv,
@@ -130,9 +132,10 @@ module wc_sync_control
   logic                 stamped_any         [ND];
   logic [       ND-1:0] prepare_any;
   logic [     JOBS-1:0] job_start_bits;
-  logic                 prev_valid          [ND];
-  logic                 prev_sent           [NP] [ND];
-  logic                 report_previous;
+  logic [    GEN_W-1:0] bank_next           [ND];
+  logic                 old_match;
+  logic [    GEN_W-1:0] old_match_bank;
+  logic                 report_old;
   logic [       ND-1:0] domain_shift;
   logic                 gm_self_vector      [ND];
   logic                 prepare_start;
@@ -270,12 +273,13 @@ module wc_sync_control
       .held_sequence       (held_sequence),
       .sync_state          (sync_state),
       .gen                 (gen),
+      .bank_next           (bank_next),
       .ingress_ok          (ingress_ok),
       .relay_ok            (relay_ok),
       .stamped_any         (stamped_any),
       .domain_stamping     (domain_stamping),
-      .prev_sequence       (prev_sequence),
-      .prev_sent           (prev_sent),
+      .old_match           (old_match),
+      .old_match_bank      (old_match_bank),
       .one_step_held       (one_step_held),
       .one_step_enable     (one_step_enable),
       .count               (count),
@@ -313,13 +317,14 @@ module wc_sync_control
       .rpt                 (rpt),
       .rpt_ready           (rpt_ready),
       .report_match        (report_match),
-      .report_previous     (report_previous),
+      .report_old          (report_old),
       .report_ends         (report_ends),
       .action              (action),
       .action_domain       (action_domain),
       .domain_reset        (domain_reset),
       .domain_advance      (domain_advance),
       .domain_shift        (domain_shift),
+      .domain_clear        (domain_clear),
       .sequencer_next      (sequencer_next),
       .pair_request        (pair_request),
       .pair_load           (pair_load),
@@ -341,36 +346,32 @@ module wc_sync_control
       .cnt_entry           (cnt_entry)
   );
 
-  // Pairing write of word 0, from the loaded context
+  // Pairing writes of bank word 0 and domain word 0, from the loaded context
   always_comb begin
-    pair_write_want = sequencer == SQ_PAIR_WRITE && free_found;
+    pair_write_want = sequencer inside {SQ_PAIR_BANK, SQ_PAIR_WRITE} && free_found;
     pair_write_req = '0;
     pair_write_req.write = 1'b1;
     pair_write_req.addr = ctx_domain_addr(pair_domain, 2'd0);
+    if (sequencer inside {SQ_PAIR_BANK, SQ_BANK_DROP}) begin
+      pair_write_req.addr = ctx_relay_addr(pair_domain, gen[pair_domain], 1'b0);
+    end
     pair_write_req.wdata[W0_TLV_W-1:0] = context_tlv;
     pair_write_req.wdata[W0_ORIGIN_LSB+:80] = context_origin;
     pair_write_req.wdata[W0_SEQUENCE_LSB+:16] = context_sequence;
   end
 
-  // A job goes stale when the relay of its generation ends, and stays stale. The
-  // two-bit generation alone would wrap after four clearings and let a job that
-  // stalled that long write a record again. Of a relay that becomes the
-  // previous one only the jobs that hold a port's relay go on.
+  // A job goes stale when its relay ends, and stays stale. The held relay ends
+  // at a replacement or a Follow_Up timeout, and every relay of the domain at
+  // a clearing. Of a relay that becomes an old one only the jobs that hold a
+  // port's relay go on.
   //
   // A job that holds a port's relay also goes stale when the port stops being
   // an eligible master or, while the relay is current, its record leaves busy.
-  // The flag keeps that loss once the relay becomes the previous one, where
-  // the port's record belongs to the next relay and no longer shows it.
-  function automatic logic relay_lives(input logic [DOMAIN_W-1:0] domain,
-                                       input logic [GEN_W-1:0] relay_gen);
-    logic [GEN_W-1:0] gen_next;
-    logic             current_lives;
-    logic             previous_lives;
-    gen_next = gen[domain] + GEN_W'(domain_advance[domain]);
-    current_lives = !(domain_reset[domain] && !domain_advance[domain]);
-    previous_lives = domain_advance[domain] ? domain_shift[domain] : prev_valid[domain];
-    return (relay_gen == gen_next && current_lives) ||
-        (relay_gen == gen_next - GEN_W'(1) && previous_lives);
+  // The flag keeps that loss once the relay is old, where the port's record
+  // belongs to the next relay and no longer shows it.
+  function automatic logic relay_ends(input logic [DOMAIN_W-1:0] domain,
+                                      input logic [GEN_W-1:0] relay_gen);
+    return domain_clear[domain] || (relay_gen == gen[domain] && domain_reset[domain]);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -379,12 +380,11 @@ module wc_sync_control
     end else begin
       for (int j = 0; j < JOBS; j++) begin
         if (job_start[j]) begin
-          job_stale[j] <= !relay_lives(job_start_data.domain, job_start_data.gen);
-        end else if (!relay_lives(
-                job_domain[j], job_gen[j]
-            ) || (domain_shift[job_domain[j]] && !job_holds_relay[j]) ||
-                (job_holds_relay[j] && !eligible_mask[job_domain[j]][job_port[j]]) ||
-                (job_holds_relay[j] && !job_previous[j] && !job_record_busy[j])) begin
+          job_stale[j] <= relay_ends(job_start_data.domain, job_start_data.gen);
+        end else if (relay_ends(job_domain[j], job_gen[j]) ||
+                     (domain_shift[job_domain[j]] && !job_old[j] && !job_holds_relay[j]) ||
+                     (job_holds_relay[j] && !eligible_mask[job_domain[j]][job_port[j]]) ||
+                     (job_holds_relay[j] && !job_old[j] && !job_record_busy[j])) begin
           job_stale[j] <= 1'b1;
         end
       end
@@ -421,6 +421,7 @@ module wc_sync_control
       .domain_reset        (domain_reset),
       .domain_advance      (domain_advance),
       .domain_shift        (domain_shift),
+      .domain_clear        (domain_clear),
       .rx_timer_queued     (rx_timer_queued),
       .fup_timer_queued    (fup_timer_queued),
       .rx_domain           (rx_domain),
@@ -430,15 +431,21 @@ module wc_sync_control
       .pair_domain         (pair_domain),
       .report_taken        (rpt_valid && rpt_ready && report_match),
       .report_ends         (report_ends),
-      .report_previous     (report_previous),
+      .report_old          (report_old),
       .rpt_port            (rpt_port),
       .rpt_domain          (rpt_domain),
+      .rpt_ref_id          (rpt.ref_id),
       .record_start        (record_start),
       .record_port         (record_port),
       .prepare_start       (prepare_start),
       .context_domain      (context_domain),
+      .context_gen         (context_gen),
+      .loader_domain       (loader_domain),
+      .loader_gen          (loader_gen),
+      .job_busy            (job_busy),
+      .job_gen             (job_gen),
       .job_stale           (job_stale),
-      .job_previous        (job_previous),
+      .job_old             (job_old),
       .job_port            (job_port),
       .job_domain          (job_domain),
       .job_record_busy     (job_record_busy),
@@ -463,9 +470,9 @@ module wc_sync_control
       .fup_timeout_pending (fup_timeout_pending),
       .origin_pending      (origin_pending),
       .pd_state            (pd_state),
-      .prev_valid          (prev_valid),
-      .prev_sequence       (prev_sequence),
-      .prev_sent           (prev_sent),
+      .bank_next           (bank_next),
+      .old_match           (old_match),
+      .old_match_bank      (old_match_bank),
       .master_mask         (master_mask),
       .eligible_mask       (eligible_mask),
       .slave_changed       (slave_changed),
@@ -481,16 +488,16 @@ module wc_sync_control
       domain_relay_ok[d] = relay_ok[d];
       domain_stamped[d] = stamped_any[d] || prepare_any[d];
       domain_origin[d] = !slave_valid[d];
-      prev_valid_bits[d] = prev_valid[d];
     end
   end
 
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_ready |-> sequencer != SQ_PAIR_WAIT);
   assert property (@(posedge clk) disable iff (!rst_n) rx_ready |-> rx_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) sequencer == SQ_PAIR_DROP |-> pair_write_raised);
+  assert property (@(posedge clk) disable iff (!rst_n) sequencer inside {SQ_BANK_DROP, SQ_PAIR_DROP}
+      |-> pair_write_raised);
   assert property (@(posedge clk) disable iff (!rst_n) pair_write_raised |-> sequencer inside {
-      SQ_PAIR_WRITE, SQ_PAIR_DROP});
+      SQ_PAIR_BANK, SQ_PAIR_WRITE, SQ_BANK_DROP, SQ_PAIR_DROP});
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(job_start_bits));
   assert property (@(posedge clk) disable iff (!rst_n) job_start_bits != '0 |-> free_found);
   assert property (@(posedge clk) disable iff (!rst_n) sequencer != SQ_IDLE |-> free_found);

@@ -1,7 +1,9 @@
-// Pairing state of every domain and the relay records of every port and
-// domain. The sequencer decides one action a cycle and this module applies
-// it, together with the record updates of reports and jobs, the timer events
-// and the interval ticks of grandmaster domains.
+// Pairing state of every domain, the relay records of every port and domain,
+// and one old-relay entry per port and domain for a relayed Sync still in
+// flight when the next relay starts. The sequencer decides one action a cycle
+// and this module applies it, together with the record updates of reports and
+// jobs, the timer events and the interval ticks of grandmaster domains. It
+// also finds the relay bank of the next relay of each domain.
 module wc_sync_domains
   import wc_pkg::*;
   import wc_sync_pkg::*;
@@ -31,6 +33,7 @@ module wc_sync_domains
     input logic    [      ND-1:0] domain_reset,
     input logic    [      ND-1:0] domain_advance,
     input logic    [      ND-1:0] domain_shift,
+    input logic    [      ND-1:0] domain_clear,
     input logic    [      ND-1:0] rx_timer_queued,
     input logic    [      ND-1:0] fup_timer_queued,
     input logic    [DOMAIN_W-1:0] rx_domain,
@@ -42,15 +45,21 @@ module wc_sync_domains
     // Record updates
     input logic                 report_taken,
     input logic                 report_ends,
-    input logic                 report_previous,
+    input logic                 report_old,
     input logic [   PORT_W-1:0] rpt_port,
     input logic [ DOMAIN_W-1:0] rpt_domain,
+    input logic [         15:0] rpt_ref_id,
     input logic                 record_start,
     input logic                 prepare_start,
     input logic [   PORT_W-1:0] record_port,
     input logic [ DOMAIN_W-1:0] context_domain,
+    input logic [    GEN_W-1:0] context_gen,
+    input logic [ DOMAIN_W-1:0] loader_domain,
+    input logic [    GEN_W-1:0] loader_gen,
+    input logic                 job_busy        [JOBS],
+    input logic [    GEN_W-1:0] job_gen         [JOBS],
     input logic                 job_stale       [JOBS],
-    input logic                 job_previous    [JOBS],
+    input logic                 job_old         [JOBS],
     input logic [   PORT_W-1:0] job_port        [JOBS],
     input logic [ DOMAIN_W-1:0] job_domain      [JOBS],
     input logic                 job_record_busy [JOBS],
@@ -77,9 +86,11 @@ module wc_sync_domains
     output logic                           fup_timeout_pending [ND],
     output logic              [    ND-1:0] origin_pending,
     output wc_sync_pd_state_e              pd_state            [NP][ND],
-    output logic                           prev_valid          [ND],
-    output logic              [      15:0] prev_sequence       [ND],
-    output logic                           prev_sent           [NP][ND],
+    output logic              [ GEN_W-1:0] bank_next           [ND],
+
+    // Old-relay entry of the report's port and domain
+    output logic             old_match,
+    output logic [GEN_W-1:0] old_match_bank,
 
     // Role views
     output logic [MAX_PORTS-1:0] master_mask  [ND],
@@ -92,6 +103,9 @@ module wc_sync_domains
 );
 
   logic [PORT_W-1:0] slave_now   [ND];
+  logic              old_valid   [NP][ND];
+  logic [ GEN_W-1:0] old_bank    [NP][ND];
+  logic [      15:0] old_sequence[NP][ND];
   logic              slave_found [ND];
   logic [PORT_W-1:0] first_master[ND];
 
@@ -118,6 +132,71 @@ module wc_sync_domains
     end
   end
 
+  // Index of the lowest clear bit, found by groups of four to keep it shallow.
+  // The last group and its last bit are taken when nothing before is clear.
+  function automatic logic [GEN_W-1:0] first_clear(input logic [RELAY_BANKS-1:0] bits);
+    logic [2:0] group_open;
+    logic [1:0] group;
+    logic [2:0] members;
+    for (int g = 0; g < 3; g++) group_open[g] = bits[4*g+:4] != 4'hF;
+    group = group_open[0] ? 2'd0 : group_open[1] ? 2'd1 : group_open[2] ? 2'd2 : 2'd3;
+    members = bits[4*group+:3];
+    return {group, !members[0] ? 2'd0 : !members[1] ? 2'd1 : !members[2] ? 2'd2 : 2'd3};
+  endfunction
+
+  // Next relay bank of each domain: the first one after the current bank that
+  // no old-relay entry, job or loaded context of the domain names. There are
+  // at most NP entries, JOBS jobs and two loader banks besides the current one,
+  // so one is always free.
+  logic [RELAY_BANKS-1:0] bank_used [ND];
+  logic [RELAY_BANKS-1:0] bank_ahead[ND];
+  logic                   bank_found[ND];
+
+  always_comb begin
+    for (int d = 0; d < ND; d++) begin
+      bank_used[d] = '0;
+      bank_used[d][gen[d]] = 1'b1;
+      for (int p = 0; p < NP; p++) begin
+        if (old_valid[p][d]) bank_used[d][old_bank[p][d]] = 1'b1;
+      end
+      for (int j = 0; j < JOBS; j++) begin
+        if (job_busy[j] && job_domain[j] == DOMAIN_W'(d)) bank_used[d][job_gen[j]] = 1'b1;
+      end
+      if (context_domain == DOMAIN_W'(d)) bank_used[d][context_gen] = 1'b1;
+      if (loader_domain == DOMAIN_W'(d)) bank_used[d][loader_gen] = 1'b1;
+
+      // Rotated so that bit 0 is the bank after the current one
+      for (int i = 0; i < RELAY_BANKS; i++) bank_ahead[d][i] = bank_used[d][gen[d]+GEN_W'(i+1)];
+      bank_found[d] = bank_ahead[d] != '1;
+      bank_next[d] = gen[d] + GEN_W'(1) + first_clear(bank_ahead[d]);
+    end
+  end
+
+  // Sent records that become old-relay entries at a shift
+  logic [NP-1:0] old_take;
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      old_take[p] = domain_advance[action_domain] && domain_shift[action_domain] &&
+          pd_state[p][action_domain] == PD_SENT && eligible_mask[action_domain][p] &&
+          !old_valid[p][action_domain];
+    end
+  end
+
+  // A report that names the port's old relay
+  always_comb begin
+    old_match = 1'b0;
+    old_match_bank = '0;
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d < ND; d++) begin
+        if (rpt_port == PORT_W'(p) && rpt_domain == DOMAIN_W'(d)) begin
+          old_match = old_valid[p][d] && old_sequence[p][d] == rpt_ref_id;
+          old_match_bank = old_bank[p][d];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_set <= '0;
@@ -135,11 +214,9 @@ module wc_sync_domains
         sync_timeout_pending[d] <= 1'b0;
         fup_timeout_pending[d] <= 1'b0;
         origin_pending[d] <= 1'b0;
-        prev_valid[d] <= 1'b0;
-        prev_sequence[d] <= '0;
         for (int p = 0; p < NP; p++) begin
           pd_state[p][d]  <= PD_IDLE;
-          prev_sent[p][d] <= 1'b0;
+          old_valid[p][d] <= 1'b0;
         end
       end
     end else begin
@@ -150,7 +227,7 @@ module wc_sync_domains
       // Per-record updates from jobs and reports
       if (record_start && !prepare_start) pd_state[record_port][context_domain] <= PD_BUSY;
       for (int j = 0; j < JOBS; j++) begin
-        if (job_record_busy[j] && !job_stale[j] && !job_previous[j]) begin
+        if (job_record_busy[j] && !job_stale[j] && !job_old[j]) begin
           if (job_stamped[j]) pd_state[job_port[j]][job_domain[j]] <= PD_STAMPED;
           if (job_port_end[j]) pd_state[job_port[j]][job_domain[j]] <= PD_IDLE;
         end
@@ -175,18 +252,19 @@ module wc_sync_domains
 
       // A report takes a sent record, which no job update above touches. It
       // comes after them because the report path from wc_msg is the long one.
-      if (report_taken && report_previous) begin
-        prev_sent[rpt_port][rpt_domain] <= 1'b0;
+      if (report_taken && report_old) begin
+        old_valid[rpt_port][rpt_domain] <= 1'b0;
       end else if (report_taken) begin
         pd_state[rpt_port][rpt_domain] <= report_ends ? PD_IDLE : PD_BUSY;
       end
 
       // A port that stops being an eligible master drops only its own record
+      // and old relay. A grandmaster domain whose gm_self falls ends them all.
       for (int d = 0; d < ND; d++) begin
         for (int p = 0; p < NP; p++) begin
-          if (!eligible_mask[d][p]) begin
-            pd_state[p][d]  <= PD_IDLE;
-            prev_sent[p][d] <= 1'b0;
+          if (!eligible_mask[d][p]) pd_state[p][d] <= PD_IDLE;
+          if (!eligible_mask[d][p] || domain_clear[d] || (!slave_valid[d] && !gm_self[d])) begin
+            old_valid[p][d] <= 1'b0;
           end
         end
         if (gm_change[d]) gm_pending[d] <= 1'b1;
@@ -211,16 +289,15 @@ module wc_sync_domains
         end
       end
 
-      // Sequencer actions. A paired relay that a new one follows keeps only
-      // its sent records, since it has no stamped ones and its busy ones are
-      // held by jobs.
+      // Sequencer actions. A paired relay that a new one follows moves its sent
+      // records into the old-relay entries, since it has no stamped ones and
+      // its busy ones are held by jobs. A port whose entry still holds an older
+      // relay keeps it: that Sync is still in flight in wc_msg, which then
+      // replaces the waiting Sync of this relay with the new one.
       if (domain_advance[action_domain]) begin
-        gen[action_domain] <= gen[action_domain] + GEN_W'(1);
-        prev_valid[action_domain] <= domain_shift[action_domain];
-        prev_sequence[action_domain] <= held_sequence[action_domain];
+        gen[action_domain] <= bank_next[action_domain];
         for (int p = 0; p < NP; p++) begin
-          prev_sent[p][action_domain] <= domain_shift[action_domain] &&
-              pd_state[p][action_domain] == PD_SENT && eligible_mask[action_domain][p];
+          if (old_take[p]) old_valid[p][action_domain] <= 1'b1;
         end
       end
       if (domain_advance[action_domain] || domain_reset[action_domain]) begin
@@ -278,10 +355,22 @@ module wc_sync_domains
     end
   end
 
+  // Old-relay entry data, no reset: read only while the entry is valid
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NP; p++) begin
+      if (old_take[p]) begin
+        old_bank[p][action_domain] <= gen[action_domain];
+        old_sequence[p][action_domain] <= held_sequence[action_domain];
+      end
+    end
+  end
+
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) report_taken |-> 32'(rpt_port) < NP &&
-      (report_previous ? prev_sent[rpt_port][rpt_domain] : pd_state[rpt_port][rpt_domain] ==
-       PD_SENT));
+      (report_old ? old_match : pd_state[rpt_port][rpt_domain] == PD_SENT));
+  assert property (@(posedge clk) disable iff (!rst_n) domain_advance[action_domain] |->
+      bank_found[action_domain]);
+  assert property (@(posedge clk) disable iff (!rst_n) domain_clear != '0 |-> domain_advance != '0);
   assert property (@(posedge clk) disable iff (!rst_n) domain_shift[action_domain] |->
       relay_ok[action_domain] && !stamped_any[action_domain]);
   assert property (@(posedge clk) disable iff (!rst_n) record_start && !prepare_start |->

@@ -32,8 +32,9 @@ module wc_sync_job
     output logic               [  PORT_W-1:0] port,
     output logic               [DOMAIN_W-1:0] domain,
     output logic               [   GEN_W-1:0] gen,
-    input  logic                              previous,
+    input  logic                              old,
     output logic                              record_access,
+    output logic                              context_wait,
     input  logic                              live,
     input  logic                              stale,
     output logic                              uses_context,
@@ -85,10 +86,12 @@ module wc_sync_job
     output logic                                tx_one_step,
     output logic                                tx_origin,
     output wc_ts80_t                            tx_origin_time,
+    output wc_rate_t                            tx_rate,
     output wc_tx_body_onestep_t                 tx_slot,
     output logic                [MAX_PORTS-1:0] tx_port_mask,
     input  logic                                tx_grant,
     input  logic                                tx_shown,
+    input  logic                                tx_handed_back,
 
     output logic     context_base_write,
     output logic     context_base_final,
@@ -104,7 +107,7 @@ module wc_sync_job
     output logic servo_valid
 );
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     JS_IDLE,
     JS_CONV,
     JS_CONV_WAIT,
@@ -121,6 +124,7 @@ module wc_sync_job
     JS_SUM_WAIT,
     JS_TX_CHECK,
     JS_TX,
+    JS_RETRY,
     JS_LOOKUP,
     JS_LOOKUP_WAIT,
     JS_LINK,
@@ -320,36 +324,35 @@ module wc_sync_job
       JS_INGRESS_WRITE: begin
         ctx_want = !write_drop;
         ctx_req.write = 1'b1;
-        ctx_req.addr = ingress_addr(domain, gen[0]);
+        ctx_req.addr = ctx_relay_addr(domain, gen, 1'b1);
         ctx_req.wdata[TIME_W-1:0] = value[TIME_W-1:0];
-        ctx_req.wdata[W1_SEQUENCE_LSB+:16] = sequence_id;
+        ctx_req.wdata[BANK_SEQUENCE_LSB+:16] = sequence_id;
 
-        // The Follow_Up job keeps its terms, origin and upstream sequenceId in
-        // the terms word of its bank, where a reload finds them after the next
-        // pairing has written words 0 and 2
+        // The Follow_Up job keeps its terms in word 1 of its bank, where a
+        // reload finds them after the next pairing has rewritten domain word 2
         if (kind == JOB_FUP) begin
-          ctx_req.addr = terms_addr(domain, gen[0]);
-          ctx_req.wdata = '0;
-          ctx_req.wdata[63:0] = context_base;
-          ctx_req.wdata[W2_RATE_LSB+:32] = context_rate;
-          ctx_req.wdata[TERMS_ORIGIN_LSB+:80] = context_origin;
-          ctx_req.wdata[TERMS_SEQUENCE_LSB+:16] = context_sequence;
+          ctx_req.wdata[TIME_W-1:0] = context_ingress;
+          ctx_req.wdata[BANK_SEQUENCE_LSB+:16] = context_sequence;
+          ctx_req.wdata[BANK_BASE_LSB+:64] = context_base;
+          ctx_req.wdata[BANK_RATE_LSB+:32] = context_rate;
         end
 
-        // A grandmaster sends a Follow_Up information TLV of zeros. A one-step
-        // prepare also writes the originTimestamp of its frames.
+        // A grandmaster sends a Follow_Up information TLV of zeros, from word 0
+        // of the origination's bank. A one-step prepare writes domain word 0
+        // with the originTimestamp of its frames.
         if (origin) begin
-          ctx_req.addr = ctx_domain_addr(domain, 2'd0);
+          ctx_req.addr = ctx_relay_addr(domain, gen, 1'b0);
           ctx_req.wdata = '0;
           ctx_req.wdata[W0_SEQUENCE_LSB+:16] = sequence_id;
           if (one_step) begin
             ctx_want = !write_drop && origin_word_ok;
+            ctx_req.addr = ctx_domain_addr(domain, 2'd0);
             ctx_req.wdata[W0_ORIGIN_LSB+:80] = origin_ts;
           end
         end
       end
       JS_RECORD_WRITE: begin
-        ctx_want = !write_drop && !previous;
+        ctx_want = !write_drop && !old;
         ctx_req.write = 1'b1;
         ctx_req.addr = ctx_pd_addr(port, domain, 2'd2);
         ctx_req.wdata[TIME_W-1:0] = value[TIME_W-1:0];
@@ -382,6 +385,10 @@ module wc_sync_job
   assign tx_one_step = one_step;
   assign tx_origin = origin;
 
+  // An originated Follow_Up keeps the rate of its first offer, because a
+  // reload after a hand-back takes the anchor as it is then
+  assign tx_rate = value[127:96];
+
   // An originated Follow_Up carries whole nanoseconds in the origin and the
   // fraction in the correction
   always_comb begin
@@ -413,6 +420,10 @@ module wc_sync_job
                     JS_STEP, JS_LANE, JS_SLOT_WAIT};
   assign sending = state inside {JS_TX_CHECK, JS_TX};
   assign record_access = state inside {JS_RECORD_WRITE, JS_RECORD_READ};
+
+  // A job of an old relay waits in its record write state, and a job whose
+  // Follow_Up was handed back waits in its own state, until its relay is loaded
+  assign context_wait = (state == JS_RECORD_WRITE && old) || state == JS_RETRY;
 
   // Context writes of the domain terms
   assign context_base_write = alu_rsp_valid && (rsp_op == OP_LINK || rsp_op == OP_BASE);
@@ -472,7 +483,7 @@ module wc_sync_job
       end
       JS_RECORD_WRITE:
       if (ctx_grant || write_drop) state_next = JS_IDLE;
-      else if (previous && live && context_ok) state_next = JS_TDIFF;
+      else if (old && live && context_ok) state_next = JS_TDIFF;
       JS_RECORD_READ: if (ctx_grant) state_next = JS_RECORD_WAIT;
       JS_RECORD_WAIT:
       if (ctx_rsp_valid) begin
@@ -530,9 +541,21 @@ module wc_sync_job
         state_next = JS_IDLE;
         port_end   = !one_step;
         slot_sent  = one_step;
+      end else if (tx_handed_back) begin
+        state_next = JS_RETRY;
       end else if (one_step && !live && !tx_shown) begin
         state_next = JS_IDLE;
         port_end   = 1'b1;
+      end
+
+      // A handed-back Follow_Up leaves the loaded context to others until its
+      // own relay is loaded again
+      JS_RETRY:
+      if (!live) begin
+        state_next = JS_IDLE;
+        port_end   = 1'b1;
+      end else if (context_ok) begin
+        state_next = JS_TX_CHECK;
       end
       JS_LOOKUP: if (lookup_grant) state_next = JS_LOOKUP_WAIT;
       JS_LOOKUP_WAIT: if (lookup_rsp_valid) state_next = JS_LINK;
@@ -641,6 +664,9 @@ module wc_sync_job
       // P of an originated one-step Sync is the fraction of the domain time
       if (state == JS_INGRESS_WRITE && kind == JOB_PORT && ctx_grant) value[63:16] <= '0;
       if (state == JS_TX_CHECK && state_next == JS_TX && one_step) sequence_id <= 16'(slot_mask);
+      if (state == JS_TX_CHECK && state_next == JS_TX && origin && !one_step) begin
+        value[127:96] <= context_rate;
+      end
       if (lookup_rsp_valid) begin
         value[63:0]  <= lookup_rsp.mean_link_delay;
         value[95:64] <= lookup_rsp.neighbor_rate_ratio;
@@ -655,12 +681,15 @@ module wc_sync_job
   assert property (@(posedge clk) disable iff (!rst_n) lookup_rsp_valid |-> state == JS_LOOKUP_WAIT);
   assert property (@(posedge clk) disable iff (!rst_n) ctx_rsp_valid && live |->
       ctx_rsp.rdata[REC_GEN_LSB+:GEN_W] == gen);
-  assert property (@(posedge clk) disable iff (!rst_n) state == JS_RECORD_WRITE && previous |->
+  assert property (@(posedge clk) disable iff (!rst_n) state == JS_RECORD_WRITE && old |->
       !ctx_want);
+  assert property (@(posedge clk) disable iff (!rst_n) tx_handed_back |-> state == JS_TX &&
+      !one_step && kind inside {JOB_PORT, JOB_RECORD});
+  assert property (@(posedge clk) disable iff (!rst_n) state == JS_RETRY |-> !uses_context);
   assert property (@(posedge clk) disable iff (!rst_n) alu_want && !alu_grant |=> $stable(alu_req));
   assert property (@(posedge clk) disable iff (!rst_n) ctx_want && !ctx_grant |=> $stable(ctx_req));
-  assert property (@(posedge clk) disable iff (!rst_n) tx_want && !tx_grant && !one_step |=>
-      tx_want && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) tx_want && !tx_grant && !tx_handed_back &&
+      !one_step |=> tx_want && $stable(
       {tx_correction, tx_sequence_id}
   ));
   assert property (@(posedge clk) disable iff (!rst_n) tx_want && !tx_grant && one_step &&
@@ -670,7 +699,8 @@ module wc_sync_job
   assert property (@(posedge clk) disable iff (!rst_n) busy && one_step |-> kind == JOB_PORT);
   assert property (@(posedge clk) disable iff (!rst_n) tx_want && one_step |-> got[3:2] == 2'b11 &&
       tx_port_mask != '0);
-  assert property (@(posedge clk) disable iff (!rst_n) tx_shown && !tx_grant |=> tx_want && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) tx_shown && !tx_grant && !tx_handed_back |=>
+      tx_want && $stable(
       {tx_slot, tx_port_mask}
   ));
   assert property (@(posedge clk) disable iff (!rst_n) busy && one_step && origin |-> kind ==

@@ -3,6 +3,7 @@
 // wc_sync_arbiter, and the transmit channel here serves the queued Sync
 // requests ahead of the Follow_Ups of the jobs. A Follow_Up that wc_msg hands
 // back stays with its job, and the other jobs get the channel before it again.
+// The job leaves the loaded context meanwhile, so other relays go on.
 module wc_sync_jobs
   import wc_pkg::*;
   import wc_sync_pkg::*;
@@ -38,8 +39,11 @@ module wc_sync_jobs
     output logic               [       ND-1:0]            domain_sending,
     output logic               [       ND-1:0]            domain_slot_sending,
     output logic               [       ND-1:0]            domain_stamping,
-    output logic               [       ND-1:0]            domain_prev_wait,
-    output logic                                          job_previous       [JOBS],
+    output logic                                          wait_found,
+    output logic               [     DOMAIN_W-1:0]        wait_domain,
+    output logic               [        GEN_W-1:0]        wait_gen,
+    output logic                                          job_busy           [JOBS],
+    output logic                                          job_old            [JOBS],
     output logic                                          job_holds_relay    [JOBS],
     output logic               [    GEN_W-1:0]            job_gen            [JOBS],
     output logic               [   PORT_W-1:0]            job_port           [JOBS],
@@ -130,7 +134,6 @@ module wc_sync_jobs
   localparam int unsigned TX_SOURCES = JOBS + 1;
   localparam int unsigned TX_SOURCE_W = $clog2(TX_SOURCES);
 
-  logic                                job_busy         [JOBS];
   logic                                job_owner        [JOBS];
   wc_sync_job_kind_e                   job_kind         [JOBS];
   logic                                job_live         [JOBS];
@@ -142,6 +145,9 @@ module wc_sync_jobs
   alu_rsp_t                            job_alu_rsp      [JOBS];
   logic                                job_tx_one_step  [JOBS];
   logic                                job_tx_origin    [JOBS];
+  wc_rate_t                            job_tx_rate      [JOBS];
+  logic                                job_context_wait [JOBS];
+  logic                                job_handed_back  [JOBS];
   wc_ts80_t                            job_tx_time      [JOBS];
   wc_tx_body_onestep_t                 job_tx_slot      [JOBS];
   alu_req_t                            job_alu_req      [JOBS];
@@ -181,7 +187,9 @@ module wc_sync_jobs
     domain_sending = '0;
     domain_slot_sending = '0;
     domain_stamping = '0;
-    domain_prev_wait = '0;
+    wait_found = 1'b0;
+    wait_domain = '0;
+    wait_gen = '0;
     for (int j = JOBS - 1; j >= 0; j--) begin
       if (!job_busy[j]) begin
         free_found = 1'b1;
@@ -192,24 +200,29 @@ module wc_sync_jobs
       if (job_sending[j]) domain_sending[job_domain[j]] = 1'b1;
       if (job_sending[j] && job_tx_one_step[j]) domain_slot_sending[job_domain[j]] = 1'b1;
 
-      // A job of the previous relay waits in its record write state, without
-      // writing, until the loader brings in its context. Jobs of the current
-      // relay that write or are about to read a record hold off the next Sync.
-      if (job_record_access[j] && !job_stale[j]) begin
-        if (job_previous[j]) domain_prev_wait[job_domain[j]] = 1'b1;
-        else domain_stamping[job_domain[j]] = 1'b1;
+      // Jobs of the current relay that write or are about to read a record
+      // hold off the next Sync
+      if (job_record_access[j] && !job_stale[j] && !job_old[j]) begin
+        domain_stamping[job_domain[j]] = 1'b1;
+      end
+
+      // A job that waits for its relay to be loaded, the lowest slot first
+      if (job_context_wait[j] && !job_stale[j]) begin
+        wait_found  = 1'b1;
+        wait_domain = job_domain[j];
+        wait_gen    = job_gen[j];
       end
     end
   end
 
-  // Jobs that hold a relay record of their port, when not stale. A job of the
-  // previous relay holds no record, since its port's record belongs to the
-  // current relay.
+  // Jobs that hold a relay record of their port, when not stale. A job of an
+  // old relay holds no record, since its port's record belongs to the current
+  // relay.
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
-      job_previous[j] = job_gen[j] != gen[job_domain[j]];
+      job_old[j] = job_gen[j] != gen[job_domain[j]];
       job_holds_relay[j] = job_kind[j] inside {JOB_PORT, JOB_RECORD} && !job_tx_one_step[j];
-      job_owner[j] = job_busy[j] && !job_stale[j] && job_holds_relay[j] && !job_previous[j];
+      job_owner[j] = job_busy[j] && !job_stale[j] && job_holds_relay[j] && !job_old[j];
     end
   end
 
@@ -236,8 +249,8 @@ module wc_sync_jobs
       job_record_busy[j] = 1'b0;
       job_slot_mask[j]   = '0;
       for (int p = 0; p < NP; p++) begin
-        if (job_port[j] == PORT_W'(p) && (pd_state[p][job_domain[j]] == PD_BUSY ||
-                                          job_previous[j]) && !job_tx_one_step[j]) begin
+        if (job_port[j] == PORT_W'(p) && (pd_state[p][job_domain[j]] == PD_BUSY || job_old[j]) &&
+            !job_tx_one_step[j]) begin
           job_record_busy[j] = 1'b1;
         end
         job_slot_mask[j][p] = record_waiting[p][job_domain[j]];
@@ -292,8 +305,9 @@ module wc_sync_jobs
         .port              (job_port[j]),
         .domain            (job_domain[j]),
         .gen               (job_gen[j]),
-        .previous          (job_previous[j]),
+        .old               (job_old[j]),
         .record_access     (job_record_access[j]),
+        .context_wait      (job_context_wait[j]),
         .live              (job_live[j]),
         .stale             (job_stale[j]),
         .uses_context      (job_uses_context[j]),
@@ -307,7 +321,7 @@ module wc_sync_jobs
         .context_rate      (context_rate),
         .context_origin    (context_origin),
         .context_sequence  (context_sequence),
-        .origin_word_ok    (ingress_ok[job_domain[j]] || job_previous[j]),
+        .origin_word_ok    (ingress_ok[job_domain[j]] || job_old[j]),
         .slot_mask         (job_slot_mask[j]),
         .alu_want          (job_alu_want[j]),
         .alu_onestep       (job_alu_onestep[j]),
@@ -331,10 +345,12 @@ module wc_sync_jobs
         .tx_one_step       (job_tx_one_step[j]),
         .tx_origin         (job_tx_origin[j]),
         .tx_origin_time    (job_tx_time[j]),
+        .tx_rate           (job_tx_rate[j]),
         .tx_slot           (job_tx_slot[j]),
         .tx_port_mask      (job_tx_mask[j]),
         .tx_grant          (job_tx_grant[j]),
         .tx_shown          (job_tx_shown[j]),
+        .tx_handed_back    (job_handed_back[j]),
         .context_base_write(job_base_write[j]),
         .context_base_final(job_base_final[j]),
         .context_base_wdata(job_base_wdata[j]),
@@ -438,6 +454,7 @@ module wc_sync_jobs
   logic                                  tx_one_step;
   logic                                  tx_origin;
   wc_ts80_t                              tx_time;
+  wc_rate_t                              tx_rate;
   wc_tx_body_onestep_t                   tx_slot;
   logic                [  MAX_PORTS-1:0] tx_slot_mask;
   logic                [   DOMAIN_W-1:0] tx_domain;
@@ -468,6 +485,7 @@ module wc_sync_jobs
     tx_one_step = job_tx_one_step[0];
     tx_origin = job_tx_origin[0];
     tx_time = job_tx_time[0];
+    tx_rate = job_tx_rate[0];
     tx_slot = job_tx_slot[0];
     tx_slot_mask = job_tx_mask[0];
     fup_body.correction = job_tx_correction[0];
@@ -479,11 +497,16 @@ module wc_sync_jobs
         tx_one_step = job_tx_one_step[j];
         tx_origin = job_tx_origin[j];
         tx_time = job_tx_time[j];
+        tx_rate = job_tx_rate[j];
         tx_slot = job_tx_slot[j];
         tx_slot_mask = job_tx_mask[j];
         fup_body.correction = job_tx_correction[j];
         fup_body.sequence_id = job_tx_sequence[j];
       end
+    end
+    fup_body.bank = job_gen[0];
+    for (int j = 1; j < JOBS; j++) begin
+      if (tx_job == JOB_W'(j)) fup_body.bank = job_gen[j];
     end
     fup_body.origin = context_origin;
     fup_body.rate_offset = context_rate;
@@ -505,8 +528,11 @@ module wc_sync_jobs
       tx.ref_id = context_sequence;
 
       // Originated Follow_Up: the domain time at egress, and the domain clock's
-      // rate over LocalClock, which the loaded context holds as its rate
-      if (tx_origin) fup_body.origin = tx_time;
+      // rate over LocalClock as the job took it from the loaded context
+      if (tx_origin) begin
+        fup_body.origin = tx_time;
+        fup_body.rate_offset = tx_rate;
+      end
       tx.body = TX_BODY_W'(fup_body);
 
       // One-step Sync of every port that waits for the prepare
@@ -523,6 +549,7 @@ module wc_sync_jobs
     for (int j = 0; j < JOBS; j++) begin
       job_tx_shown[j] = tx_valid && tx_source == TX_SOURCE_W'(j + 1);
       job_tx_grant[j] = job_tx_shown[j] && tx_ready && !tx_retry;
+      job_handed_back[j] = job_tx_shown[j] && tx_ready && tx_retry;
     end
   end
 

@@ -2,7 +2,8 @@
 package wc_sync_pkg;
   import wc_pkg::*;
 
-  localparam int unsigned GEN_W = 2;
+  // A relay's generation is the number of its relay bank
+  localparam int unsigned GEN_W = RELAY_BANK_W;
   localparam int unsigned JOBS = 3;
   localparam int unsigned JOB_W = $clog2(JOBS);
   localparam int unsigned VALUE_W = 128;
@@ -74,37 +75,31 @@ package wc_sync_pkg;
   // Four XGMII byte lanes, the extra of an SFD in lane 4, in ns x 2^16
   localparam logic [31:0] LANE4_SCALED = 32'(4 * LANE_STEP_SCALED);
 
-  // Context word layouts
+  // Context word layouts. Word 0 of a relay bank has the layout of domain
+  // word 0, and word 1 holds the relay's own values for a reload.
   localparam int unsigned W0_TLV_W = 144;
   localparam int unsigned W0_ORIGIN_LSB = 144;
   localparam int unsigned W0_SEQUENCE_LSB = 224;
-  localparam int unsigned W1_SEQUENCE_LSB = 94;
   localparam int unsigned W2_RATE_LSB = 64;
+  localparam int unsigned BANK_SEQUENCE_LSB = 94;
+  localparam int unsigned BANK_BASE_LSB = 110;
+  localparam int unsigned BANK_RATE_LSB = 174;
   localparam int unsigned REC_SEQUENCE_LSB = 94;
   localparam int unsigned REC_GEN_LSB = 110;
-  localparam int unsigned TERMS_ORIGIN_LSB = 96;
-  localparam int unsigned TERMS_SEQUENCE_LSB = 176;
 
-  // Two Syncs of a domain can be relayed at once, so the ingress word and the
-  // terms word come in two banks, picked by the low bit of the generation. The
-  // terms words sit in free space above the Sync ref_id words of wc_msg.
-  localparam logic [CTX_ADDR_W-1:0] CTX_SYNC_TERMS_BASE = 8'd232;
-
-  function automatic logic [CTX_ADDR_W-1:0] ingress_addr(input logic [DOMAIN_W-1:0] domain,
-                                                         input logic bank);
-    return ctx_domain_addr(domain, bank ? 2'd3 : 2'd1);
-  endfunction
-
-  function automatic logic [CTX_ADDR_W-1:0] terms_addr(input logic [DOMAIN_W-1:0] domain,
-                                                       input logic bank);
-    return CTX_SYNC_TERMS_BASE + CTX_ADDR_W'({domain, bank});
-  endfunction
+  // Loader reads: bank word 0, the ingress time of bank word 1 for a pairing,
+  // and the whole of bank word 1 for a reload
+  localparam logic [1:0] READ_ORIGIN = 2'd0;
+  localparam logic [1:0] READ_INGRESS = 2'd1;
+  localparam logic [1:0] READ_TERMS = 2'd2;
 
   // Sequencer state and the action it takes in a cycle
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SQ_IDLE,
     SQ_PAIR_WAIT,
+    SQ_PAIR_BANK,
     SQ_PAIR_WRITE,
+    SQ_BANK_DROP,
     SQ_PAIR_DROP
   } sequencer_e;
 

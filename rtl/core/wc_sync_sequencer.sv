@@ -22,12 +22,13 @@ module wc_sync_sequencer
     input logic              [         15:0] held_sequence       [  ND],
     input wc_sync_state_e                    sync_state          [  ND],
     input logic              [    GEN_W-1:0] gen                 [  ND],
+    input logic              [    GEN_W-1:0] bank_next           [  ND],
     input logic                              ingress_ok          [  ND],
     input logic                              relay_ok            [  ND],
     input logic                              stamped_any         [  ND],
     input logic              [       ND-1:0] domain_stamping,
-    input logic              [         15:0] prev_sequence       [  ND],
-    input logic                              prev_sent           [  NP][ND],
+    input logic                              old_match,
+    input logic              [    GEN_W-1:0] old_match_bank,
     input logic                              one_step_held       [  ND],
     input logic              [MAX_PORTS-1:0] one_step_enable,
     input logic              [  COUNT_W-1:0] count,
@@ -74,7 +75,7 @@ module wc_sync_sequencer
     input  wc_tx_rpt_t rpt,
     output logic       rpt_ready,
     output logic       report_match,
-    output logic       report_previous,
+    output logic       report_old,
     output logic       report_ends,
 
     output action_e                   action,
@@ -82,6 +83,7 @@ module wc_sync_sequencer
     output logic       [      ND-1:0] domain_reset,
     output logic       [      ND-1:0] domain_advance,
     output logic       [      ND-1:0] domain_shift,
+    output logic       [      ND-1:0] domain_clear,
     output sequencer_e                sequencer_next,
     output logic                      pair_request,
     output logic                      pair_load,
@@ -116,14 +118,16 @@ module wc_sync_sequencer
   assign rx_one_step = rx.msg_type == MSG_SYNC && (rx.flags & FLAG_TWO_STEP) == '0;
 
   // A paired Sync keeps its relays when the next Sync is taken, once its terms
-  // are written and none of its egress records is stamped, being written or
-  // waiting to be read, because the next Sync's records use the same words
+  // and its bank word 0 are written and none of its egress records is
+  // stamped, being written or waiting to be read, because the next Sync's
+  // records use the same words. An origination writes its bank word 0 after
+  // the Sync is taken, so it counts as written with the ingress time.
   logic shift_wait[ND];
 
   always_comb begin
     for (int d = 0; d < ND; d++) begin
       shift_wait[d] = sync_state[d] == SS_PAIRED &&
-          (!relay_ok[d] || stamped_any[d] || domain_stamping[d]);
+          (!relay_ok[d] || !ingress_ok[d] || stamped_any[d] || domain_stamping[d]);
     end
   end
 
@@ -239,10 +243,12 @@ module wc_sync_sequencer
     end
   end
 
-  // Pairing steps. Dispatch may withdraw the Follow_Up while we wait, so the
-  // pairing is abandoned if the offer goes before the write of word 0 is
-  // raised. A raised write is finished from the registers and the pairing is
-  // dropped, to be decided again when the Follow_Up comes back.
+  // Pairing steps: word 0 of the relay bank, then domain word 0. Dispatch may
+  // withdraw the Follow_Up while we wait, so the pairing is abandoned if the
+  // offer goes before a write is raised. A raised write is finished from the
+  // registers and the pairing is dropped, to be decided again when the
+  // Follow_Up comes back. Only the held relay reads its bank, and only once
+  // it has paired, so a dropped pairing leaves nothing behind there.
   always_comb begin
     pair_write_done = pair_write_raised && ctx_ready;
 
@@ -250,19 +256,23 @@ module wc_sync_sequencer
     unique case (sequencer)
       SQ_IDLE:
       if (action == ACT_PAIR) begin
-        sequencer_next = context_pair_granted ? SQ_PAIR_WRITE : SQ_PAIR_WAIT;
+        sequencer_next = context_pair_granted ? SQ_PAIR_BANK : SQ_PAIR_WAIT;
       end
       SQ_PAIR_WAIT:
       if (!rx_valid) sequencer_next = SQ_IDLE;
-      else if (context_pair_granted) sequencer_next = SQ_PAIR_WRITE;
-      SQ_PAIR_WRITE:
-      if (pair_write_done) sequencer_next = SQ_IDLE;
-      else if (!rx_valid) sequencer_next = pair_write_raised ? SQ_PAIR_DROP : SQ_IDLE;
+      else if (context_pair_granted) sequencer_next = SQ_PAIR_BANK;
+      SQ_PAIR_BANK, SQ_PAIR_WRITE:
+      if (pair_write_done) begin
+        sequencer_next = (sequencer == SQ_PAIR_BANK && rx_valid) ? SQ_PAIR_WRITE : SQ_IDLE;
+      end else if (!rx_valid) begin
+        sequencer_next = !pair_write_raised ? SQ_IDLE :
+            sequencer == SQ_PAIR_BANK ? SQ_BANK_DROP : SQ_PAIR_DROP;
+      end
       default: if (pair_write_done) sequencer_next = SQ_IDLE;
     endcase
 
     pair_request = sequencer_next != SQ_IDLE;
-    pair_load = sequencer_next == SQ_PAIR_WRITE && sequencer != SQ_PAIR_WRITE;
+    pair_load = sequencer_next == SQ_PAIR_BANK && sequencer != SQ_PAIR_BANK;
     pair_accept = sequencer == SQ_PAIR_WRITE && rx_valid && pair_write_done;
   end
 
@@ -283,17 +293,13 @@ module wc_sync_sequencer
 
   always_comb begin
     logic current_sent;
-    logic previous_sent;
-    current_sent  = 1'b0;
-    previous_sent = 1'b0;
+    current_sent = 1'b0;
     for (int p = 0; p < NP; p++) begin
       if (rpt_port == PORT_W'(p) && pd_state[p][rpt_domain] == PD_SENT) current_sent = 1'b1;
-      if (rpt_port == PORT_W'(p) && prev_sent[p][rpt_domain]) previous_sent = 1'b1;
     end
     current_sent = current_sent && rpt.ref_id == held_sequence[rpt_domain];
-    previous_sent = previous_sent && rpt.ref_id == prev_sequence[rpt_domain];
-    report_match = (current_sent || previous_sent) && rpt.kind == TXK_SYNC && 32'(rpt_domain) < ND;
-    report_previous = !current_sent;
+    report_match = (current_sent || old_match) && rpt.kind == TXK_SYNC && 32'(rpt_domain) < ND;
+    report_old = !current_sent;
     // A Sync that left one-step ends its relay without a Follow_Up. The frame's
     // own flag decides, because ONE_STEP_ENABLE may have changed since the
     // request.
@@ -352,21 +358,21 @@ module wc_sync_sequencer
     if (action == ACT_ORIGIN) begin
       job_start_data.kind = JOB_INGRESS;
       job_start_data.domain = action_domain;
-      job_start_data.gen = gen[action_domain] + GEN_W'(1);
+      job_start_data.gen = bank_next[action_domain];
       job_start_data.sequence_id = held_sequence[action_domain] + 16'd1;
       job_start_data.origin = 1'b1;
     end else if (sequencer_start) begin
       job_start_data.kind = (action == ACT_SYNC) ? JOB_INGRESS : JOB_FUP;
       job_start_data.port = rx.port;
       job_start_data.domain = rx_domain;
-      job_start_data.gen = (action == ACT_SYNC) ? gen[rx_domain] + GEN_W'(1) : gen[rx_domain];
+      job_start_data.gen = (action == ACT_SYNC) ? bank_next[rx_domain] : gen[rx_domain];
       job_start_data.sequence_id = rx.sequence_id;
       job_start_data.raw_ts = rx.rx_ts;
     end else if (report_start) begin
       job_start_data.kind = JOB_PORT;
       job_start_data.port = rpt_port;
       job_start_data.domain = rpt_domain;
-      job_start_data.gen = gen[rpt_domain] - GEN_W'(report_previous);
+      job_start_data.gen = report_old ? old_match_bank : gen[rpt_domain];
       job_start_data.sequence_id = rpt.sequence_id;
       job_start_data.raw_ts = rpt.tx_ts;
 
@@ -476,13 +482,16 @@ module wc_sync_sequencer
     end
   end
 
-  // Domains cleared by this step. A new relay advances the generation, and the
-  // relay before it stays on as the previous one if it was paired. A Follow_Up
-  // timeout ends only the held relay.
+  // Domains cleared by this step. A new relay takes a new bank, and the relay
+  // before it goes on as an old relay if it was paired. A Follow_Up timeout or
+  // a replacement ends only the held relay, and a clearing ends every relay of
+  // the domain.
   always_comb begin
     domain_reset   = '0;
     domain_advance = '0;
     domain_shift   = '0;
+    domain_clear   = '0;
+    domain_clear[action_domain] = action inside {ACT_CLEAR, ACT_SYNC_TIMEOUT};
     if (action inside {ACT_CLEAR, ACT_SYNC_TIMEOUT, ACT_SYNC, ACT_ORIGIN} ||
         (action == ACT_FUP_TIMEOUT && sync_state[action_domain] == SS_HELD)) begin
       domain_reset[action_domain]   = 1'b1;
