@@ -419,6 +419,37 @@ module tb_sync;
     end
   end
 
+  // Follow_Up information TLV as the builder reads it from the relay bank of
+  // the request, which must still belong to the Follow_Up's relay
+  int unsigned fup_built_done = 0;
+  int unsigned tlv_checks = 0;
+
+  always @(posedge clk) begin
+    while (fup_built_done < msg.fup_built.size()) begin
+      wc_tx_req_t req;
+      wc_tx_body_fup_t body;
+      int key;
+      req = msg.fup_built[fup_built_done].req;
+      body = wc_tx_body_fup_t'(req.body);
+      fup_built_done++;
+      if (gm.owned[req.domain]) continue;
+      key = info_key(req.domain, req.ref_id);
+      if (!info.exists(key)) continue;
+      tlv_checks++;
+      if (msg.fup_built[fup_built_done-1].bank_ref != req.ref_id ||
+          msg.fup_built[fup_built_done-1].tlv !== info[key].tlv) begin
+        fail($sformatf(
+             "Follow_Up of domain %0d Sync %0d built with bank %0d holding ref %0d and %s TLV fields",
+             req.domain,
+             req.ref_id,
+             body.bank,
+             msg.fup_built[fup_built_done-1].bank_ref,
+             msg.fup_built[fup_built_done-1].tlv === info[key].tlv ? "its" : "other"
+             ));
+      end
+    end
+  end
+
   // Sync request checks
   always @(posedge clk) begin
     while (sync_log_done < msg.sync_log.size()) begin
@@ -729,6 +760,14 @@ module tb_sync;
   bit          rx_hold = 1'b0;
   bit          rx_hold_at_withdrawal = 1'b0;
 
+  // Addresses of relay bank words of a domain, whatever the bank
+  localparam logic [CTX_ADDR_W-1:0] BANK_WORD_MASK = ~CTX_ADDR_W'({RELAY_BANK_W{1'b1}} << 1);
+
+  function automatic bit is_bank_word(input logic [CTX_ADDR_W-1:0] addr,
+                                      input logic [DOMAIN_W-1:0] domain, input logic word);
+    return (addr & BANK_WORD_MASK) == ctx_relay_addr(domain, '0, word);
+  endfunction
+
   task automatic withdraw_rx();
     logic [$bits(wc_rx_msg_t)-1:0] junk;
     string where;
@@ -736,6 +775,9 @@ module tb_sync;
     where = dut.control.sequencer.name();
     if (ctx_valid && ctx.write && ctx.addr == ctx_domain_addr(rx.domain, 2'd0)) begin
       where = "word 0 write raised";
+    end
+    if (ctx_valid && ctx.write && is_bank_word(ctx.addr, rx.domain, 1'b0)) begin
+      where = "bank word 0 write raised";
     end
     if (rx.msg_type == MSG_SYNC && rx.flags == 16'h0 && dut.control.one_step_held[rx.domain]) begin
       where = "one-step Sync before its second look";
@@ -2167,7 +2209,8 @@ module tb_sync;
     logic [15:0] sequence0;
     logic [15:0] sequence1;
     logic [MAX_PORTS-1:0] mask;
-    string cases[3] = '{"SQ_PAIR_WAIT", "SQ_PAIR_WRITE", "word 0 write raised"};
+    string cases[4] = '{"SQ_PAIR_WAIT", "SQ_PAIR_BANK", "word 0 write raised",
+                        "bank word 0 write raised"};
     slave0 = $urandom_range(NP - 1);
     slave1 = (slave0 + 1 + $urandom_range(NP - 2)) % NP;
     set_roles(0, slave0, 4);
@@ -2201,20 +2244,27 @@ module tb_sync;
     sequence1 = next_sequence[1]++;
     send_sync(0, slave0, sequence0);
     wait_cycles(600);
-    msg.hold_ctx_write(ctx_domain_addr(1, 2'd1), 40);
+    msg.hold_ctx_write(ctx_relay_addr(1, '0, 1'b1), 40, BANK_WORD_MASK);
     send_sync(1, slave1, sequence1);
-    do @(posedge clk); while (!(ctx_valid && ctx.write && ctx.addr == ctx_domain_addr(1, 2'd1)));
+    do @(posedge clk); while (!(ctx_valid && ctx.write && is_bank_word(ctx.addr, 1, 1'b1)));
     send_fup(0, slave0, sequence0);
     send_discarded_fup(0, master0, sequence0, RSN_NOT_SLAVE);
     pause_round();
     send_fup(1, slave1, sequence1);
     pause_round();
 
-    // Write of word 0 raised and held
+    // Write of domain word 0 raised and held, then the write of bank word 0
     sequence0 = next_sequence[0]++;
     send_sync(0, slave0, sequence0);
     wait_cycles(600);
     msg.hold_ctx_write(ctx_domain_addr(0, 2'd0), 12);
+    send_fup(0, slave0, sequence0);
+    send_discarded_fup(0, master0, sequence0, RSN_NOT_SLAVE);
+    pause_round();
+    sequence0 = next_sequence[0]++;
+    send_sync(0, slave0, sequence0);
+    wait_cycles(600);
+    msg.hold_ctx_write(ctx_relay_addr(0, '0, 1'b0), 12, BANK_WORD_MASK);
     send_fup(0, slave0, sequence0);
     send_discarded_fup(0, master0, sequence0, RSN_NOT_SLAVE);
     pause_round();
@@ -2390,15 +2440,15 @@ module tb_sync;
 
   // Reload that meets a clearing. Sync A's report of port_a comes after Sync C
   // has paired, while domain 1 is loaded, so the loader brings A's context back
-  // for it. The last word of that reload returns in the cycle where Sync D, the
-  // one after C, is taken and ends A's relays. Port_a then gets no Follow_Up
-  // for A, and every port gets its Follow_Ups for C and D.
+  // from its bank for it. The last word of that reload returns in the cycle
+  // where a grandmaster change clears domain 0 and ends A's relays. Port_a then
+  // gets no Follow_Up for A or C, and every port gets its Follow_Ups for D.
   bit reload_clear_seen = 1'b0;
 
   // wc_sync internals kept: no port shows which relay is loaded or that a reload waits
   always @(posedge clk) begin
     if (rst_n && dut.loaded.loader.name() == "LD_WAIT" && dut.loaded.loader_got == 2'b11 &&
-        dut.domain_advance[dut.loaded.loader_domain] &&
+        dut.domain_clear[dut.loaded.loader_domain] &&
         dut.loaded.loader_gen != dut.domain_gen[dut.loaded.loader_domain] &&
         dut.context_domain != dut.loaded.loader_domain) begin
       reload_clear_seen = 1'b1;
@@ -2466,18 +2516,24 @@ module tb_sync;
     wait_for("reload of A's context", 4000, step_done);
     wait_cycles(8);
 
-    // Last word returns in the cycle where D is taken
+    // The two words return in the cycles after the release, and the clearing
+    // follows the grandmaster change by one cycle
     forbid_port[port_key(0, sequence_a, port_a)] = 1'b1;
-    rx_offer_at_once = 1'b1;
-    msg.ctx_rsp_hold <= 1'b0;
-    wait_cycles(2);
+    forbid_port[port_key(0, sequence_c, port_a)] = 1'b1;
+    sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
     @(negedge clk);
-    sequence_d = next_sequence[0]++;
-    send_sync(0, slave0, sequence_d);
+    msg.ctx_rsp_hold = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    gm_change[0] = 1'b1;
+    @(negedge clk);
+    gm_change[0] = 1'b0;
     wait_cycles(20);
-    rx_offer_at_once = 1'b0;
     if (!reload_clear_seen) fail("reload did not end in the cycle of the clearing");
 
+    wait_cycles(300);
+    sequence_d = next_sequence[0]++;
+    send_sync(0, slave0, sequence_d);
     wait_cycles(300);
     send_fup(0, slave0, sequence_d);
     pause_round();
@@ -2951,7 +3007,7 @@ module tb_sync;
   // The offered request comes from a job of the previous relay
   function automatic bit tx_from_previous();
     for (int j = 0; j < 3; j++) begin
-      if (dut.jobs.tx_job == j && dut.jobs.job_previous[j]) return 1'b1;
+      if (dut.jobs.tx_job == j && dut.jobs.job_old[j]) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -3092,10 +3148,11 @@ module tb_sync;
   endtask
 
   // wc_msg hands back the Follow_Up of one master port of domain 0 again and
-  // again. Its port reports first, so its job offers first. The Follow_Ups of
-  // the other master ports and a Sync request of domain 1 must be taken
-  // meanwhile, and the held port's Follow_Up must be taken exactly once after
-  // the hand-backs stop, as it was first offered.
+  // again, because two Follow_Ups of that port and domain wait in front of it
+  // while its MAC stalls. Its port reports first, so its job offers first. The
+  // Follow_Ups of the other master ports and a Sync request of domain 1 must
+  // be taken meanwhile, and the held port's Follow_Up must be taken exactly
+  // once after the stall ends, as it was first offered.
   localparam int HAND_BACK_CYCLES = 3000;
 
   task automatic test_fup_hand_back();
@@ -3118,7 +3175,8 @@ module tb_sync;
     @(negedge clk);
     msg.hand_back_port = held;
     msg.hand_back_domain = 0;
-    msg.hand_back_on = 1'b1;
+    msg.fup_stall[held] = 1'b1;
+    msg.fill_fup_queue(held, 0);
     sequence_id = next_sequence[0]++;
     send_sync(0, slave, sequence_id);
     wait_cycles(50);
@@ -3156,7 +3214,7 @@ module tb_sync;
 
     // the held Follow_Up leaves once, as first offered
     @(negedge clk);
-    msg.hand_back_on = 1'b0;
+    msg.fup_stall[held] = 1'b0;
     wait_cycles(200);
     held_taken = 0;
     foreach (msg.fup_log[i]) begin
@@ -3171,6 +3229,211 @@ module tb_sync;
       fail($sformatf("the held port's Follow_Up changed in %0d offers", msg.hand_back_changed));
     for (int p = 0; p < NP; p++) msg.report_hold[p] = 0;
     send_fup(1, 9, sequence_other);
+  endtask
+
+  // Follow_Ups of a domain and relay taken so far, on every port but one
+  function automatic int followups_taken(input int domain, input logic [15:0] ref_id,
+                                         input int skip_port);
+    int found;
+    found = 0;
+    foreach (msg.fup_log[i]) begin
+      if (msg.fup_log[i].req.domain == DOMAIN_W'(domain) && msg.fup_log[i].req.ref_id == ref_id &&
+          !msg.fup_log[i].req.port_mask[skip_port])
+        found++;
+    end
+    return found;
+  endfunction
+
+  // Follow_Ups of a domain and relay taken for one port
+  function automatic int followups_of_port(input int domain, input logic [15:0] ref_id,
+                                           input int port);
+    int found;
+    found = 0;
+    foreach (msg.fup_log[i]) begin
+      if (msg.fup_log[i].req.domain == DOMAIN_W'(domain) && msg.fup_log[i].req.ref_id == ref_id &&
+          msg.fup_log[i].req.port_mask[port])
+        found++;
+    end
+    return found;
+  endfunction
+
+  // One port's MAC stops taking Follow_Ups with two of domain 0 waiting, so
+  // the Follow_Up of Sync C for that port is handed back at every offer. A
+  // relay of domain 1 and Sync D of domain 0 then pair, and every other port
+  // must get their Follow_Ups within a few microseconds while the hand-backs
+  // go on for longer than the Follow_Up timeout. The stalled port gets C's and
+  // D's Follow_Ups once its MAC takes frames again.
+  task automatic test_stall_others();
+    int slave;
+    int stalled;
+    int unsigned hand_backs;
+    logic [15:0] sequence_c;
+    logic [15:0] sequence_d;
+    logic [15:0] sequence_other;
+    longint unsigned offered;
+    slave = 0;
+    stalled = 8;
+    for (int d = 0; d < 2; d++) begin
+      for (int p = 0; p < NP; p++) port_role[d][p] = (p == slave) ? ROLE_SLAVE : ROLE_MASTER;
+    end
+    msg.hand_back_port = stalled;
+    msg.hand_back_domain = 0;
+    wait_cycles(20);
+    relay_round(0);
+    relay_round(1);
+    pause_round();
+    for (int round = 0; round < 2; round++) begin
+      // C's Follow_Up for the stalled port meets two waiting ones
+      @(negedge clk);
+      msg.fup_stall[stalled] = 1'b1;
+      msg.fill_fup_queue(stalled, 0);
+      hand_backs = msg.hand_backs;
+      sequence_c = next_sequence[0]++;
+      send_sync(0, slave, sequence_c);
+      wait_cycles(400);
+      send_fup(0, slave, sequence_c);
+      wait_rx_idle();
+      for (int c = 0; c < 3000 && msg.hand_backs == hand_backs; c++) @(posedge clk);
+      if (msg.hand_backs == hand_backs) fail("C's Follow_Up for the stalled port was not handed back");
+
+      // Domain 1 and then Sync D of domain 0 pair during the hand-backs
+      sequence_other = next_sequence[1]++;
+      send_sync(1, slave, sequence_other);
+      wait_cycles(400);
+      send_fup(1, slave, sequence_other);
+      wait_cycles(600);
+      sequence_d = next_sequence[0]++;
+      send_sync(0, slave, sequence_d);
+      wait_cycles(400);
+      send_fup(0, slave, sequence_d);
+      offered = msg.cycle;
+      wait_cycles(3000);
+      $display("round %0d: Follow_Ups of other ports within 3000 cycles: domain 1 %0d, D %0d, hand-backs %0d",
+               round, followups_taken(1, sequence_other, stalled),
+               followups_taken(0, sequence_d, stalled), msg.hand_backs - hand_backs);
+      if (followups_taken(1, sequence_other, stalled) != NP - 2) begin
+        fail($sformatf("%0d of %0d Follow_Ups of domain 1 taken while the stalled port waits",
+                       followups_taken(1, sequence_other, stalled), NP - 2));
+      end
+      if (followups_taken(0, sequence_d, stalled) != NP - 2) begin
+        fail($sformatf("%0d of %0d Follow_Ups of D taken while the stalled port waits",
+                       followups_taken(0, sequence_d, stalled), NP - 2));
+      end
+      // Longer than the Follow_Up timeout, then the MAC takes frames again
+      wait_cycles(int'(msg.fup_timeout_cycles));
+      @(negedge clk);
+      msg.fup_stall[stalled] = 1'b0;
+      wait_cycles(2000);
+      if (followups_of_port(0, sequence_c, stalled) != 1 ||
+          followups_of_port(0, sequence_d, stalled) != 1) begin
+        fail("the stalled port did not get C's and D's Follow_Ups after the stall");
+      end
+      pause_round();
+    end
+    // Every request handed back was taken later exactly as it was handed back
+    if (msg.handed_back.size() != 0) begin
+      fail($sformatf("%0d handed-back Follow_Ups were never taken as handed back",
+                     msg.handed_back.size()));
+    end
+  endtask
+
+  // Port 9's MAC holds Sync A while Syncs B and C pair, or while B is held
+  // and replaced by C. The report of A returns 0.5 to 2.5 us after C's
+  // Follow_Up, after B and C have each become the current relay, and port 9
+  // must get A's Follow_Up with A's values. Its Sync B waited for A's report
+  // and was replaced by C, so port 9 gets C's Follow_Up and none for B.
+  task automatic test_old_relay();
+    int slave;
+    int late;
+    int unsigned replaced;
+    bit lose_b;
+    logic [15:0] sequence_a;
+    logic [15:0] sequence_b;
+    logic [15:0] sequence_c;
+    slave = 0;
+    late = 9;
+    set_roles(0, slave, 9);
+    rx_offer_at_once = 1'b1;
+    wait_cycles(20);
+    relay_round(0);
+    pause_round();
+    for (int round = 0; round < 4; round++) begin
+      lose_b = round % 2 == 1;
+      replaced = msg.replaced;
+      msg.report_hold[late] = 3500 + $urandom_range(900);
+      sequence_a = next_sequence[0]++;
+      send_sync(0, slave, sequence_a);
+      wait_cycles(200);
+      msg.report_hold[late] = 0;
+      wait_cycles(100 + $urandom_range(800));
+      send_fup(0, slave, sequence_a);
+      wait_cycles(900);
+      sequence_b = next_sequence[0]++;
+      send_sync(0, slave, sequence_b);
+      wait_cycles(300);
+      if (lose_b) expected_reason[RSN_REPLACED]++;
+      else send_fup(0, slave, sequence_b);
+      wait_cycles(900);
+      sequence_c = next_sequence[0]++;
+      send_sync(0, slave, sequence_c);
+      wait_cycles(300);
+      send_fup(0, slave, sequence_c);
+      pause_round();
+      wait_cycles(2000);
+      $display("round %0d: A's Follow_Ups on port %0d: %0d, B %0s, Syncs replaced in wc_msg %0d",
+               round, late, followups_of_port(0, sequence_a, late), lose_b ? "replaced" : "paired",
+               msg.replaced - replaced);
+      if (msg.replaced == replaced) fail("Sync B did not wait for A's report on the late port");
+      if (followups_of_port(0, sequence_a, late) != 1) fail("no Follow_Up of A on the late port");
+      if (followups_of_port(0, sequence_c, late) != 1) fail("no Follow_Up of C on the late port");
+    end
+    rx_offer_at_once = 1'b0;
+  endtask
+
+  // Port 9's MAC holds Sync A until 0.2 to 2.2 us after Sync B has paired,
+  // and B's Follow_Up carries other Follow_Up information TLV fields. A's
+  // Follow_Up on port 9 is built after B's pairing and must carry A's fields,
+  // which the TLV check at the build compares.
+  task automatic test_old_tlv();
+    int slave;
+    int late;
+    int unsigned built_late;
+    logic [15:0] sequence_a;
+    logic [15:0] sequence_b;
+    longint unsigned paired;
+    slave = 0;
+    late = 9;
+    built_late = 0;
+    set_roles(0, slave, 9);
+    rx_offer_at_once = 1'b1;
+    wait_cycles(20);
+    relay_round(0);
+    pause_round();
+    for (int round = 0; round < 6; round++) begin
+      msg.report_hold[late] = 2300 + $urandom_range(900);
+      sequence_a = next_sequence[0]++;
+      send_sync(0, slave, sequence_a);
+      wait_cycles(200);
+      msg.report_hold[late] = 0;
+      wait_cycles(100 + $urandom_range(800));
+      send_fup(0, slave, sequence_a);
+      wait_cycles(900);
+      sequence_b = next_sequence[0]++;
+      send_sync(0, slave, sequence_b);
+      wait_cycles(300);
+      send_fup(0, slave, sequence_b);
+      wait_rx_idle();
+      paired = msg.cycle;
+      pause_round();
+      foreach (msg.fup_built[i]) begin
+        if (msg.fup_built[i].req.domain == '0 && msg.fup_built[i].req.ref_id == sequence_a &&
+            msg.fup_built[i].req.port_mask[late] && msg.fup_built[i].cycle > paired)
+          built_late++;
+      end
+    end
+    rx_offer_at_once = 1'b0;
+    $display("Follow_Ups of A built after B paired: %0d, TLV checks %0d", built_late, tlv_checks);
+    if (built_late < 4) fail("too few Follow_Ups of A were built after B paired");
   endtask
 
   task automatic run_test(input string name);
@@ -3204,6 +3467,9 @@ module tb_sync;
       "origin_prev_clear": test_origin_prev_clear();
       "prev_port_flap": test_prev_port_flap();
       "fup_hand_back": test_fup_hand_back();
+      "stall_others": test_stall_others();
+      "old_relay": test_old_relay();
+      "old_tlv": test_old_tlv();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -416,17 +416,16 @@ module tb_sync_gm
         fail($sformatf(
              "correction %0d or nanoseconds %0d out of range", body.correction, body.origin.ns));
       end
-      // A Follow_Up of the previous relay may find word 0 already written by
-      // the next origination, whose TLV is also zero
-      word0 = tb_sync.msg.mem[ctx_domain_addr(DOMAIN_W'(domain), 2'd0)];
-      if (word0[143:0] != '0 || (word0[239:224] != req.ref_id &&
-          !(word0[239:224] == req.ref_id + 16'd1 &&
-            ref_cycle.exists(ref_key(domain, req.ref_id + 16'd1))))) begin
+      // The TLV comes from word 0 of the origination's relay bank
+      word0 = tb_sync.msg.mem[ctx_relay_addr(DOMAIN_W'(domain), body.bank, 1'b0)];
+      if (word0[143:0] != '0 || word0[239:224] != req.ref_id) begin
         fail($sformatf(
-             "domain %0d word 0 holds TLV %h and ref %0d at the Follow_Up",
+             "domain %0d bank %0d word 0 holds TLV %h and ref %0d at the Follow_Up of ref %0d",
              domain,
+             body.bank,
              word0[143:0],
-             word0[239:224]
+             word0[239:224],
+             req.ref_id
              ));
       end
     end

@@ -1,6 +1,7 @@
 // Model of wc_msg as the Sync relay sees it: transmit requests with their own
-// sequenceIds, egress reports, the context RAM, receipt timers and the counter
-// and timer queues
+// sequenceIds, one Sync of a port and domain in flight, Follow_Ups queued two
+// deep and built with the TLV of their relay bank, egress reports, the context
+// RAM, receipt timers and the counter and timer queues
 module tb_sync_msg
   import wc_pkg::*;
   import tb_sync_pkg::*;
@@ -72,6 +73,21 @@ module tb_sync_msg
     logic [COUNT_W-1:0] count;
   } tx_log_t;
 
+  // A Follow_Up taken and waiting to be built, and one built: the TLV fields
+  // and ref_id of word 0 of its relay bank as the builder read them
+  typedef struct {
+    wc_tx_req_t req;
+    longint unsigned due;
+    logic filler;
+  } fup_wait_t;
+
+  typedef struct {
+    wc_tx_req_t req;
+    longint unsigned cycle;
+    logic [143:0] tlv;
+    logic [15:0] bank_ref;
+  } fup_built_t;
+
   // A one-step Sync that left one-step: its slot values and the stamp of its SFD
   typedef struct {
     int port;
@@ -104,14 +120,23 @@ module tb_sync_msg
   // One context write held without ready, see hold_ctx_write
   logic                             ctx_hold_armed = 1'b0;
   logic            [CTX_ADDR_W-1:0] ctx_hold_addr = '0;
+  logic            [CTX_ADDR_W-1:0] ctx_hold_mask = '1;
   int unsigned                      ctx_hold_cycles = 0;
   int unsigned                      ctx_hold_count = 0;
   int unsigned                      ctx_holds = 0;
   logic                             ctx_ready_random;
   logic                             ctx_hold;
 
-  // Follow_Ups of one port and domain handed back while hand_back_on is set
-  bit                               hand_back_on = 1'b0;
+  // Follow_Ups of a port are not built while its fup_stall is set. A request
+  // that finds two Follow_Ups of its port and domain waiting is handed back.
+  // The hand-backs of one port and domain are watched: the first request
+  // handed back, and every later offer that differs from it.
+  bit                               fup_stall                   [ NP];
+  fup_wait_t                        fup_waiting                 [ NP] [ND] [$];
+  int unsigned                      fup_queued                  [ NP] [ND];
+  fup_built_t                       fup_built                   [  $];
+  wc_tx_req_t                       handed_back                 [  $];
+  int unsigned                      hand_backs = 0;
   int                               hand_back_port = 0;
   int                               hand_back_domain = 0;
   int unsigned                      hand_back_count = 0;
@@ -133,9 +158,10 @@ module tb_sync_msg
   int unsigned                      tmr_set_count;
   wc_tmr_evt_t                      tmr_set_log                 [  $];
   int unsigned                      replaced;
-  logic            [CTX_DATA_W-1:0] mem                         [256];
+  logic            [CTX_DATA_W-1:0] mem                         [512];
 
   pending_sync_t                    pending                     [ NP] [ND];
+  bit                               in_flight                   [ NP] [ND];
   logic            [          15:0] next_sequence               [ NP] [ND];
   report_t                          reports                     [  $];
   logic            [CTX_DATA_W-1:0] read_data                   [  $];
@@ -146,15 +172,19 @@ module tb_sync_msg
   wc_tmr_evt_t                      fired                       [  $];
   longint unsigned                  cycle;
 
-  // The next write to addr sees ctx_ready low for its first cycles offered
-  task automatic hold_ctx_write(input logic [CTX_ADDR_W-1:0] addr, input int unsigned cycles);
+  // The next write to addr, compared in the bits of mask, sees ctx_ready low
+  // for its first cycles offered
+  task automatic hold_ctx_write(input logic [CTX_ADDR_W-1:0] addr, input int unsigned cycles,
+                                input logic [CTX_ADDR_W-1:0] mask = '1);
     ctx_hold_addr   <= addr;
+    ctx_hold_mask   <= mask;
     ctx_hold_cycles <= cycles;
     ctx_hold_count  <= 0;
     ctx_hold_armed  <= 1'b1;
   endtask
 
   // A one-step request waits for its slot loads, here a set number of cycles
+  wc_tx_body_fup_t     body_view_fup;
   logic                tx_ready_random;
   logic                onestep_offer;
   int unsigned         onestep_offered;
@@ -165,10 +195,28 @@ module tb_sync_msg
   assign tx_ready = tx_ready_random &&
       !(onestep_offer && onestep_ready_delay != 0 && onestep_offered < onestep_ready_delay);
 
-  assign tx_retry = tx_valid && tx_ready && hand_back_on && tx.kind == TXK_FOLLOW_UP &&
-      tx.port_mask[hand_back_port] && tx.domain == DOMAIN_W'(hand_back_domain);
+  always_comb begin
+    tx_retry = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      if (tx_valid && tx_ready && tx.kind == TXK_FOLLOW_UP && tx.port_mask[p] &&
+          fup_queued[p][tx.domain] >= 2) begin
+        tx_retry = 1'b1;
+      end
+    end
+  end
 
-  assign ctx_hold = ctx_hold_armed && ctx_valid && ctx.write && ctx.addr == ctx_hold_addr;
+  // Two Follow_Ups of a port and domain that wait, as if left by earlier relays
+  task automatic fill_fup_queue(input int port, input int domain);
+    fup_wait_t filler;
+    filler.req = '0;
+    filler.due = 0;
+    filler.filler = 1'b1;
+    while (fup_waiting[port][domain].size() < 2) fup_waiting[port][domain].push_back(filler);
+    fup_queued[port][domain] <= fup_waiting[port][domain].size();
+  endtask
+
+  assign ctx_hold = ctx_hold_armed && ctx_valid && ctx.write &&
+      (ctx.addr & ctx_hold_mask) == (ctx_hold_addr & ctx_hold_mask);
   assign ctx_ready = ctx_ready_random && !ctx_hold && !ctx_stall;
 
   function automatic int key(input int port, input int domain, input logic [15:0] sequence_id);
@@ -176,12 +224,14 @@ module tb_sync_msg
   endfunction
 
   initial begin
-    for (int a = 0; a < 256; a++) begin
+    for (int a = 0; a < 512; a++) begin
       for (int w = 0; w < CTX_DATA_W / 32; w++) mem[a][w*32+:32] = $urandom();
     end
     for (int p = 0; p < NP; p++) begin
       send_hold[p]   = 0;
       report_hold[p] = 0;
+      fup_stall[p]   = 1'b0;
+      for (int d = 0; d < ND; d++) fup_queued[p][d] = 0;
       for (int d = 0; d < ND; d++) begin
         next_sequence[p][d] = 16'($urandom());
         tick_due[p][d] = 0;
@@ -199,7 +249,14 @@ module tb_sync_msg
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int p = 0; p < NP; p++) for (int d = 0; d < ND; d++) pending[p][d].valid = 1'b0;
+      for (int p = 0; p < NP; p++) begin
+        for (int d = 0; d < ND; d++) begin
+          pending[p][d].valid = 1'b0;
+          in_flight[p][d] = 1'b0;
+          fup_waiting[p][d].delete();
+          fup_queued[p][d] <= 0;
+        end
+      end
       reports.delete();
       read_data.delete();
       read_due.delete();
@@ -220,13 +277,20 @@ module tb_sync_msg
 
       // Transmit requests; a request handed back is offered again unchanged
       if (tx_retry) begin
-        if (hand_back_count == 0) begin
-          hand_back_req   = tx;
-          hand_back_first = cycle;
-        end else if (tx != hand_back_req) begin
-          hand_back_changed++;
+        bit known;
+        hand_backs++;
+        known = 1'b0;
+        foreach (handed_back[i]) if (handed_back[i] == tx) known = 1'b1;
+        if (!known) handed_back.push_back(tx);
+        if (tx.port_mask[hand_back_port] && tx.domain == DOMAIN_W'(hand_back_domain)) begin
+          if (hand_back_count == 0) begin
+            hand_back_req   = tx;
+            hand_back_first = cycle;
+          end else if (tx != hand_back_req) begin
+            hand_back_changed++;
+          end
+          hand_back_count++;
         end
-        hand_back_count++;
       end else if (tx_valid && tx_ready) begin
         tx_log_t entry;
         wc_tx_body_onestep_t body_view;
@@ -237,6 +301,18 @@ module tb_sync_msg
         entry.count = count;
         if (tx.kind == TXK_FOLLOW_UP) begin
           fup_log.push_back(entry);
+          for (int i = handed_back.size() - 1; i >= 0; i--) begin
+            if (handed_back[i] == tx) handed_back.delete(i);
+          end
+          for (int p = 0; p < NP; p++) begin
+            if (tx.port_mask[p]) begin
+              fup_wait_t waiting;
+              waiting.req = tx;
+              waiting.due = cycle + 2 + $urandom_range(20);
+              waiting.filler = 1'b0;
+              fup_waiting[p][tx.domain].push_back(waiting);
+            end
+          end
         end else begin
           if (body_view.one_step && !tx.cancel) onestep_log.push_back(entry);
           else sync_log.push_back(entry);
@@ -260,11 +336,40 @@ module tb_sync_msg
         end
       end
 
-      // Syncs leave their ports
+      // Follow_Ups are built in order, with the TLV fields of their relay bank
       for (int p = 0; p < NP; p++) begin
         for (int d = 0; d < ND; d++) begin
+          if (!port_up[p]) fup_waiting[p][d].delete();
+          if (fup_waiting[p][d].size() != 0 && !fup_stall[p] &&
+              fup_waiting[p][d][0].due <= cycle) begin
+            fup_wait_t  waiting;
+            fup_built_t built;
+            logic [CTX_DATA_W-1:0] word0;
+            waiting = fup_waiting[p][d].pop_front();
+            if (!waiting.filler) begin
+              body_view_fup = wc_tx_body_fup_t'(waiting.req.body);
+              word0 = mem[ctx_relay_addr(DOMAIN_W'(d), body_view_fup.bank, 1'b0)];
+              built.req = waiting.req;
+              built.cycle = cycle;
+              built.tlv = word0[143:0];
+              built.bank_ref = word0[239:224];
+              fup_built.push_back(built);
+            end
+            if (fup_waiting[p][d].size() != 0 && fup_waiting[p][d][0].due < cycle + 2) begin
+              fup_waiting[p][d][0].due = cycle + 2;
+            end
+          end
+          fup_queued[p][d] <= fup_waiting[p][d].size();
+        end
+      end
+
+      // Syncs leave their ports, one of a port and domain in flight: the next
+      // waits until the report of the one before has been taken
+      for (int p = 0; p < NP; p++) begin
+        for (int d = 0; d < ND; d++) begin
+          if (!port_up[p]) in_flight[p][d] = 1'b0;
           if (pending[p][d].valid && !port_up[p]) pending[p][d].valid = 1'b0;
-          if (pending[p][d].valid && pending[p][d].due <= cycle) begin
+          if (pending[p][d].valid && pending[p][d].due <= cycle && !in_flight[p][d]) begin
             sent_t record;
             report_t report;
             logic [LANE_W-1:0] lane;
@@ -303,6 +408,7 @@ module tb_sync_msg
             insert_report(report);
             next_sequence[p][d]++;
             pending[p][d].valid = 1'b0;
+            in_flight[p][d] = 1'b1;
           end
         end
       end
@@ -313,6 +419,9 @@ module tb_sync_msg
         k = key(rpt.port, rpt.domain, rpt.sequence_id);
         sent[k].reported = 1'b1;
         sent[k].report_cycle = cycle;
+        if (next_sequence[rpt.port][rpt.domain] == rpt.sequence_id + 16'd1) begin
+          in_flight[rpt.port][rpt.domain] = 1'b0;
+        end
         if ($urandom_range(99) < duplicate_percent) begin
           report_t copy;
           copy = reports[0];
