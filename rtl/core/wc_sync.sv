@@ -356,6 +356,7 @@ module wc_sync
       .context_ingress_ok (context_ingress_ok),
       .context_sequence   (context_sequence),
       .context_origin     (context_origin),
+      .context_tlv        (context_tlv),
       .context_ingress    (context_ingress),
       .context_base       (context_base),
       .context_rate       (context_rate),

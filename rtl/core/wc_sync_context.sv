@@ -1,5 +1,5 @@
-// Loaded context of the Sync relay: the Follow_Up terms of one relay, shared
-// by its jobs. The loader drains the jobs that use the context before it hands
+// Loaded context of the Sync relay: the Follow_Up terms and TLV fields of one
+// relay, shared by its jobs. The loader drains the jobs that use the context before it hands
 // the context to a pairing Follow_Up or reloads it from the relay's bank in the
 // context RAM for another relay whose egress records or waiting jobs need it.
 module wc_sync_context
@@ -283,11 +283,6 @@ module wc_sync_context
     end
   end
 
-  // Word 0 of a pairing is held in the ingress and base registers, which the
-  // pairing reloads anyway. Its write then keeps its data when the offer of
-  // the Follow_Up is withdrawn while the write waits.
-  assign context_tlv = {context_base[W0_TLV_W-TIME_W-1:0], context_ingress};
-
   // Context data, no reset
   always_ff @(posedge clk) begin
     if (anchor_load) begin
@@ -296,12 +291,15 @@ module wc_sync_context
       context_origin <= {loader_anchor.domain_time.sec, 2'b00, loader_anchor.domain_time.ns};
       context_base <= 64'(loader_anchor.domain_time.frac);
       context_sequence <= held_sequence[loader_domain];
+      context_tlv <= '0;
     end
+
+    // The pairing writes of word 0 take the TLV fields from here, so they keep
+    // their data when the offer of the Follow_Up is withdrawn while they wait
     if (pair_load) begin
       context_sequence <= pair_sequence;
       context_origin   <= pair_origin;
-      context_ingress  <= wc_time_t'(pair_tlv[TIME_W-1:0]);
-      context_base     <= wc_dur_t'(pair_tlv[W0_TLV_W-1:TIME_W]);
+      context_tlv      <= pair_tlv;
     end
     if (pair_accept) begin
       context_base <= pair_correction;
@@ -312,6 +310,7 @@ module wc_sync_context
       if (rsp_word == READ_ORIGIN) begin
         if (!loader_origin) context_origin <= rsp_data[W0_ORIGIN_LSB+:80];
         context_sequence <= rsp_data[W0_SEQUENCE_LSB+:16];
+        context_tlv <= rsp_data[W0_TLV_W-1:0];
       end else begin
         context_ingress <= rsp_data[TIME_W-1:0];
       end

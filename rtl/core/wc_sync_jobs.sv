@@ -79,6 +79,7 @@ module wc_sync_jobs
     input logic                    context_ingress_ok,
     input logic     [        15:0] context_sequence,
     input wc_ts80_t                context_origin,
+    input logic     [W0_TLV_W-1:0] context_tlv,
     input wc_time_t                context_ingress,
     input wc_dur_t                 context_base,
     input wc_rate_t                context_rate,
@@ -504,10 +505,7 @@ module wc_sync_jobs
         fup_body.sequence_id = job_tx_sequence[j];
       end
     end
-    fup_body.bank = job_gen[0];
-    for (int j = 1; j < JOBS; j++) begin
-      if (tx_job == JOB_W'(j)) fup_body.bank = job_gen[j];
-    end
+    fup_body.tlv = context_tlv;
     fup_body.origin = context_origin;
     fup_body.rate_offset = context_rate;
 
@@ -530,6 +528,7 @@ module wc_sync_jobs
       // Originated Follow_Up: the domain time at egress, and the domain clock's
       // rate over LocalClock as the job took it from the loaded context
       if (tx_origin) begin
+        fup_body.tlv = '0;
         fup_body.origin = tx_time;
         fup_body.rate_offset = tx_rate;
       end

@@ -419,33 +419,26 @@ module tb_sync;
     end
   end
 
-  // Follow_Up information TLV as the builder reads it from the relay bank of
-  // the request, which must still belong to the Follow_Up's relay
+  // Follow_Up information TLV as the builder reads it back from the words
+  // stored with the request, which must be the upstream fields of its own Sync
   int unsigned fup_built_done = 0;
   int unsigned tlv_checks = 0;
 
   always @(posedge clk) begin
     while (fup_built_done < msg.fup_built.size()) begin
       wc_tx_req_t req;
-      wc_tx_body_fup_t body;
+      logic [FUP_TLV_W-1:0] built_tlv;
       int key;
       req = msg.fup_built[fup_built_done].req;
-      body = wc_tx_body_fup_t'(req.body);
+      built_tlv = msg.fup_built[fup_built_done].tlv;
       fup_built_done++;
       if (gm.owned[req.domain]) continue;
       key = info_key(req.domain, req.ref_id);
       if (!info.exists(key)) continue;
       tlv_checks++;
-      if (msg.fup_built[fup_built_done-1].bank_ref != req.ref_id ||
-          msg.fup_built[fup_built_done-1].tlv !== info[key].tlv) begin
-        fail($sformatf(
-             "Follow_Up of domain %0d Sync %0d built with bank %0d holding ref %0d and %s TLV fields",
-             req.domain,
-             req.ref_id,
-             body.bank,
-             msg.fup_built[fup_built_done-1].bank_ref,
-             msg.fup_built[fup_built_done-1].tlv === info[key].tlv ? "its" : "other"
-             ));
+      if (built_tlv !== info[key].tlv) begin
+        fail($sformatf("Follow_Up of domain %0d Sync %0d built with TLV fields %h, expected %h",
+                       req.domain, req.ref_id, built_tlv, info[key].tlv));
       end
     end
   end

@@ -298,7 +298,6 @@ module tb_sync_gm
       units_t expected;
       wc_rate_t expected_rate;
       wc_time_t expected_time;
-      logic [CTX_DATA_W-1:0] word0;
       line_t history[$];
       req  = tb_sync.msg.fup_log[fup_done].req;
       when = tb_sync.msg.fup_log[fup_done].cycle;
@@ -416,17 +415,9 @@ module tb_sync_gm
         fail($sformatf(
              "correction %0d or nanoseconds %0d out of range", body.correction, body.origin.ns));
       end
-      // The TLV comes from word 0 of the origination's relay bank
-      word0 = tb_sync.msg.mem[ctx_relay_addr(DOMAIN_W'(domain), body.bank, 1'b0)];
-      if (word0[143:0] != '0 || word0[239:224] != req.ref_id) begin
-        fail($sformatf(
-             "domain %0d bank %0d word 0 holds TLV %h and ref %0d at the Follow_Up of ref %0d",
-             domain,
-             body.bank,
-             word0[143:0],
-             word0[239:224],
-             req.ref_id
-             ));
+      if (body.tlv != '0) begin
+        fail($sformatf("domain %0d Follow_Up of ref %0d carries TLV fields %h", domain, req.ref_id,
+                       body.tlv));
       end
     end
   end

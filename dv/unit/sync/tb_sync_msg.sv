@@ -1,7 +1,7 @@
 // Model of wc_msg as the Sync relay sees it: transmit requests with their own
 // sequenceIds, one Sync of a port and domain in flight, Follow_Ups queued two
-// deep and built with the TLV of their relay bank, egress reports, the context
-// RAM, receipt timers and the counter and timer queues
+// deep with the TLV fields of their request, egress reports, the context RAM,
+// receipt timers and the counter and timer queues
 module tb_sync_msg
   import wc_pkg::*;
   import tb_sync_pkg::*;
@@ -73,10 +73,11 @@ module tb_sync_msg
     logic [COUNT_W-1:0] count;
   } tx_log_t;
 
-  // A Follow_Up taken and waiting to be built, and one built: the TLV fields
-  // and ref_id of word 0 of its relay bank as the builder read them
+  // A Follow_Up taken and waiting to be built, with the TLV fields stored
+  // apart from its body, and one built with the TLV fields read back
   typedef struct {
     wc_tx_req_t req;
+    logic [FUP_TLV_W-1:0] tlv;
     longint unsigned due;
     logic filler;
   } fup_wait_t;
@@ -84,8 +85,7 @@ module tb_sync_msg
   typedef struct {
     wc_tx_req_t req;
     longint unsigned cycle;
-    logic [143:0] tlv;
-    logic [15:0] bank_ref;
+    logic [FUP_TLV_W-1:0] tlv;
   } fup_built_t;
 
   // A one-step Sync that left one-step: its slot values and the stamp of its SFD
@@ -209,6 +209,7 @@ module tb_sync_msg
   task automatic fill_fup_queue(input int port, input int domain);
     fup_wait_t filler;
     filler.req = '0;
+    filler.tlv = '0;
     filler.due = 0;
     filler.filler = 1'b1;
     while (fup_waiting[port][domain].size() < 2) fup_waiting[port][domain].push_back(filler);
@@ -300,6 +301,7 @@ module tb_sync_msg
         entry.now_units = to_units(now);
         entry.count = count;
         if (tx.kind == TXK_FOLLOW_UP) begin
+          body_view_fup = wc_tx_body_fup_t'(tx.body);
           fup_log.push_back(entry);
           for (int i = handed_back.size() - 1; i >= 0; i--) begin
             if (handed_back[i] == tx) handed_back.delete(i);
@@ -308,6 +310,7 @@ module tb_sync_msg
             if (tx.port_mask[p]) begin
               fup_wait_t waiting;
               waiting.req = tx;
+              waiting.tlv = body_view_fup.tlv;
               waiting.due = cycle + 2 + $urandom_range(20);
               waiting.filler = 1'b0;
               fup_waiting[p][tx.domain].push_back(waiting);
@@ -336,7 +339,7 @@ module tb_sync_msg
         end
       end
 
-      // Follow_Ups are built in order, with the TLV fields of their relay bank
+      // Follow_Ups are built in order, with the TLV fields stored at the take
       for (int p = 0; p < NP; p++) begin
         for (int d = 0; d < ND; d++) begin
           if (!port_up[p]) fup_waiting[p][d].delete();
@@ -344,15 +347,11 @@ module tb_sync_msg
               fup_waiting[p][d][0].due <= cycle) begin
             fup_wait_t  waiting;
             fup_built_t built;
-            logic [CTX_DATA_W-1:0] word0;
             waiting = fup_waiting[p][d].pop_front();
             if (!waiting.filler) begin
-              body_view_fup = wc_tx_body_fup_t'(waiting.req.body);
-              word0 = mem[ctx_relay_addr(DOMAIN_W'(d), body_view_fup.bank, 1'b0)];
               built.req = waiting.req;
               built.cycle = cycle;
-              built.tlv = word0[143:0];
-              built.bank_ref = word0[239:224];
+              built.tlv = waiting.tlv;
               fup_built.push_back(built);
             end
             if (fup_waiting[p][d].size() != 0 && fup_waiting[p][d][0].due < cycle + 2) begin
