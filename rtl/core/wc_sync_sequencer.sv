@@ -131,6 +131,18 @@ module wc_sync_sequencer
     end
   end
 
+  // A Sync report that waits on rpt_valid has already freed its Sync in
+  // wc_msg, so the port's next Sync may be on the line. A new Sync of the
+  // domain waits until the report is taken, because its shift would drop that
+  // next Sync's record while the report still holds the port's old entry.
+  logic report_wait[ND];
+
+  always_comb begin
+    for (int d = 0; d < ND; d++) begin
+      report_wait[d] = rpt_valid && rpt.kind == TXK_SYNC && rpt.domain == DOMAIN_W'(d);
+    end
+  end
+
   // Ports that send one-step are requested after the prepare, all at once
   assign two_step_mask = eligible_mask[rx_domain] & ~(rx_one_step ? one_step_enable : '0);
   assign origin_two_step_mask = eligible_mask[action_domain] & ~one_step_enable;
@@ -196,7 +208,7 @@ module wc_sync_sequencer
               if (origin_pending[d]) action_domain = DOMAIN_W'(d);
             end
             if (free_found && txq_free >= 1 && !domain_sending[action_domain] &&
-                !shift_wait[action_domain])
+                !shift_wait[action_domain] && !report_wait[action_domain])
               action = ACT_ORIGIN;
           end else if (rx_valid) begin
             action_domain = rx_domain;
@@ -232,7 +244,8 @@ module wc_sync_sequencer
             end else if (is_sync && !second_look) begin
               // A one-step request of the old relay is taken before its words change
               if (free_found && tmr_free >= 2 && txq_free >= 1 && cnt_free >= 1 &&
-                  !domain_slot_sending[rx_domain] && !shift_wait[rx_domain])
+                  !domain_slot_sending[rx_domain] && !shift_wait[rx_domain] &&
+                  !report_wait[rx_domain])
                 action = ACT_SYNC;
             end else begin
               if (free_found && tmr_free >= 1 && ingress_ok[rx_domain]) action = ACT_PAIR;

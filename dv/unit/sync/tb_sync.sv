@@ -3429,6 +3429,94 @@ module tb_sync;
     if (built_late < 4) fail("too few Follow_Ups of A were built after B paired");
   endtask
 
+  // The wc_msg model frees a port's Sync as soon as its report is raised. The
+  // late port holds Sync A's report until B's Follow_Ups for ports 1 to 3 are
+  // handed back and hold every job slot, so A's report waits on rpt_valid
+  // while B's Sync leaves the late port, and Sync C is offered meanwhile. When
+  // one slot frees, C must not be taken ahead of A's report, because B's
+  // record on the late port can only become an old relay once A's entry is
+  // empty. The late port must get the Follow_Ups of A, B and C.
+  task automatic test_report_wait();
+    int slave;
+    int late;
+    int stalled[3];
+    int unsigned waited;
+    logic [15:0] sequence_a;
+    logic [15:0] sequence_b;
+    logic [15:0] sequence_c;
+    slave = 0;
+    late = 9;
+    stalled = '{1, 2, 3};
+    for (int p = 0; p < NP; p++) begin
+      port_role[0][p] = (p == slave) ? ROLE_SLAVE :
+          (p inside {stalled, late}) ? ROLE_MASTER : ROLE_DISABLED;
+    end
+    msg.free_at_match = 1'b1;
+    rx_offer_at_once = 1'b1;
+    wait_cycles(20);
+    relay_round(0);
+    pause_round();
+    for (int round = 0; round < 4; round++) begin
+      msg.report_hold[late] = 5000 + $urandom_range(500);
+      sequence_a = next_sequence[0]++;
+      send_sync(0, slave, sequence_a);
+      wait_cycles(200);
+      msg.report_hold[late] = 0;
+      wait_cycles(100 + $urandom_range(400));
+      send_fup(0, slave, sequence_a);
+      wait_cycles(900);
+
+      // B's Follow_Ups for ports 1 to 3 meet full queues
+      @(negedge clk);
+      foreach (stalled[i]) begin
+        msg.fup_stall[stalled[i]] = 1'b1;
+        msg.fill_fup_queue(stalled[i], 0);
+      end
+      sequence_b = next_sequence[0]++;
+      send_sync(0, slave, sequence_b);
+      wait_cycles(300);
+      send_fup(0, slave, sequence_b);
+      wait_rx_idle();
+
+      // A's report is raised and B's Sync leaves the late port
+      waited = 0;
+      while (!(msg.rpt_valid && msg.rpt.port == PORT_W'(late) && msg.rpt.ref_id == sequence_a) &&
+             waited < 8000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 8000) fail("A's report on the late port was not raised");
+      while (!(msg.in_flight[late][0] && !msg.pending[late][0].valid) && waited < 8000) begin
+        @(posedge clk);
+        waited++;
+      end
+      sequence_c = next_sequence[0]++;
+      send_sync(0, slave, sequence_c);
+      wait_cycles(300);
+      if (!(msg.rpt_valid && msg.rpt.ref_id == sequence_a) || rx_queue.size() == 0) begin
+        fail("A's report and Sync C did not both wait for a job slot");
+      end
+
+      // One slot frees, then the others
+      @(negedge clk);
+      msg.fup_stall[stalled[0]] = 1'b0;
+      wait_cycles(300);
+      @(negedge clk);
+      foreach (stalled[i]) msg.fup_stall[stalled[i]] = 1'b0;
+      wait_rx_idle();
+      wait_cycles(300);
+      send_fup(0, slave, sequence_c);
+      pause_round();
+      $display("round %0d: Follow_Ups on the late port: A %0d, B %0d, C %0d", round,
+               followups_of_port(0, sequence_a, late), followups_of_port(0, sequence_b, late),
+               followups_of_port(0, sequence_c, late));
+      if (followups_of_port(0, sequence_a, late) != 1) fail("no Follow_Up of A on the late port");
+      if (followups_of_port(0, sequence_b, late) != 1) fail("no Follow_Up of B on the late port");
+      if (followups_of_port(0, sequence_c, late) != 1) fail("no Follow_Up of C on the late port");
+    end
+    rx_offer_at_once = 1'b0;
+  endtask
+
   task automatic run_test(input string name);
     $display("test %s", name);
     case (name)
@@ -3463,6 +3551,7 @@ module tb_sync;
       "stall_others": test_stall_others();
       "old_relay": test_old_relay();
       "old_tlv": test_old_tlv();
+      "report_wait": test_report_wait();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

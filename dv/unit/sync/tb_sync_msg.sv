@@ -104,6 +104,7 @@ module tb_sync_msg
   int unsigned                      onestep_ready_delay = 0;
   int unsigned                      ctx_ready_percent = 80;
   int unsigned                      rpt_ready_hold = 0;
+  bit                               free_at_match = 1'b1;
   int unsigned                      drop_percent = 0;
   int unsigned                      fallback_percent = 0;
   int unsigned                      duplicate_percent = 0;
@@ -362,8 +363,10 @@ module tb_sync_msg
         end
       end
 
-      // Syncs leave their ports, one of a port and domain in flight: the next
-      // waits until the report of the one before has been taken
+      // Syncs leave their ports, one of a port and domain in flight. As in
+      // wc_msg, the next may leave once the report of the one before is raised
+      // toward the relay. With free_at_match off it waits until the report is
+      // taken.
       for (int p = 0; p < NP; p++) begin
         for (int d = 0; d < ND; d++) begin
           if (!port_up[p]) in_flight[p][d] = 1'b0;
@@ -432,6 +435,10 @@ module tb_sync_msg
       end else if (!rpt_valid && reports.size() != 0 && reports[0].due <= cycle) begin
         rpt_valid <= 1'b1;
         rpt <= reports[0].rpt;
+        if (free_at_match && next_sequence[reports[0].rpt.port][reports[0].rpt.domain] ==
+                                 reports[0].rpt.sequence_id + 16'd1) begin
+          in_flight[reports[0].rpt.port][reports[0].rpt.domain] = 1'b0;
+        end
       end
 
       // Context RAM
