@@ -133,6 +133,7 @@ module wc_sync_control
   logic [       ND-1:0] prepare_any;
   logic [     JOBS-1:0] job_start_bits;
   logic [    GEN_W-1:0] bank_next           [ND];
+  logic                 bank_found          [ND];
   logic                 old_match;
   logic [    GEN_W-1:0] old_match_bank;
   logic                 report_old;
@@ -274,6 +275,7 @@ module wc_sync_control
       .sync_state          (sync_state),
       .gen                 (gen),
       .bank_next           (bank_next),
+      .bank_found          (bank_found),
       .ingress_ok          (ingress_ok),
       .relay_ok            (relay_ok),
       .stamped_any         (stamped_any),
@@ -471,6 +473,7 @@ module wc_sync_control
       .origin_pending      (origin_pending),
       .pd_state            (pd_state),
       .bank_next           (bank_next),
+      .bank_found          (bank_found),
       .old_match           (old_match),
       .old_match_bank      (old_match_bank),
       .master_mask         (master_mask),

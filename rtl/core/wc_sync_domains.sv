@@ -87,6 +87,7 @@ module wc_sync_domains
     output logic              [    ND-1:0] origin_pending,
     output wc_sync_pd_state_e              pd_state            [NP][ND],
     output logic              [ GEN_W-1:0] bank_next           [ND],
+    output logic                           bank_found          [ND],
 
     // Old-relay entry of the report's port and domain
     output logic             old_match,
@@ -145,12 +146,12 @@ module wc_sync_domains
   endfunction
 
   // Next relay bank of each domain: the first one after the current bank that
-  // no old-relay entry, job or loaded context of the domain names. There are
-  // at most NP entries, JOBS jobs and two loader banks besides the current one,
-  // so one is always free.
+  // no old-relay entry, job or loaded context of the domain names. A
+  // grandmaster domain can fill all 16 with NP entries, JOBS jobs, the loaded
+  // context, the loader's bank and the current relay, so the sequencer starts
+  // no new relay or clearing while bank_found is low.
   logic [RELAY_BANKS-1:0] bank_used [ND];
   logic [RELAY_BANKS-1:0] bank_ahead[ND];
-  logic                   bank_found[ND];
 
   always_comb begin
     for (int d = 0; d < ND; d++) begin

@@ -23,6 +23,7 @@ module wc_sync_sequencer
     input wc_sync_state_e                    sync_state          [  ND],
     input logic              [    GEN_W-1:0] gen                 [  ND],
     input logic              [    GEN_W-1:0] bank_next           [  ND],
+    input logic                              bank_found          [  ND],
     input logic                              ingress_ok          [  ND],
     input logic                              relay_ok            [  ND],
     input logic                              stamped_any         [  ND],
@@ -183,7 +184,7 @@ module wc_sync_sequencer
         end
       end
       if (found) begin
-        if (tmr_free >= 2 && txq_free >= 1) action = ACT_CLEAR;
+        if (tmr_free >= 2 && txq_free >= 1 && bank_found[action_domain]) action = ACT_CLEAR;
       end else begin
         for (int d = ND - 1; d >= 0; d--) begin
           if (sync_timeout_pending[d]) begin
@@ -192,7 +193,8 @@ module wc_sync_sequencer
           end
         end
         if (found) begin
-          if (tmr_free >= 1 && txq_free >= 1 && cnt_free >= 1 && !domain_sending[action_domain])
+          if (tmr_free >= 1 && txq_free >= 1 && cnt_free >= 1 && !domain_sending[action_domain] &&
+              bank_found[action_domain])
             action = ACT_SYNC_TIMEOUT;
         end else begin
           for (int d = ND - 1; d >= 0; d--) begin
@@ -208,7 +210,8 @@ module wc_sync_sequencer
               if (origin_pending[d]) action_domain = DOMAIN_W'(d);
             end
             if (free_found && txq_free >= 1 && !domain_sending[action_domain] &&
-                !shift_wait[action_domain] && !report_wait[action_domain])
+                !shift_wait[action_domain] && !report_wait[action_domain] &&
+                bank_found[action_domain])
               action = ACT_ORIGIN;
           end else if (rx_valid) begin
             action_domain = rx_domain;
@@ -245,7 +248,7 @@ module wc_sync_sequencer
               // A one-step request of the old relay is taken before its words change
               if (free_found && tmr_free >= 2 && txq_free >= 1 && cnt_free >= 1 &&
                   !domain_slot_sending[rx_domain] && !shift_wait[rx_domain] &&
-                  !report_wait[rx_domain])
+                  !report_wait[rx_domain] && bank_found[rx_domain])
                 action = ACT_SYNC;
             end else begin
               if (free_found && tmr_free >= 1 && ingress_ok[rx_domain]) action = ACT_PAIR;
