@@ -203,6 +203,14 @@ module wc_sync
   logic                                txq_valid;
   wc_sync_tx_entry_t                   txq_head;
   logic                                txq_pop;
+  logic               [        ND-1:0] sync_offered;
+
+  // Sync requests offered to wc_msg, queued or one-step
+  always_comb begin
+    for (int d = 0; d < ND; d++) begin
+      sync_offered[d] = tx_valid && tx.kind == TXK_SYNC && tx.domain == DOMAIN_W'(d);
+    end
+  end
 
   wc_sync_control #(
       .ctx_req_t(ctx_req_t),
@@ -261,6 +269,7 @@ module wc_sync
       .txq_valid           (txq_valid),
       .txq_head            (txq_head),
       .txq_pop             (txq_pop),
+      .sync_offered        (sync_offered),
       .pd_state            (pd_state),
       .sync_state          (sync_state),
       .ingress_ok          (ingress_ok),

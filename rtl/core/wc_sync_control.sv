@@ -80,6 +80,7 @@ module wc_sync_control
     output logic                               txq_valid,
     output wc_sync_tx_entry_t                  txq_head,
     input  logic                               txq_pop,
+    input  logic               [       ND-1:0] sync_offered,
 
     // Domain state
     output wc_sync_pd_state_e                     pd_state       [NP][ND],
@@ -195,7 +196,21 @@ module wc_sync_control
     end
   end
 
-  // Waiver: only the head of the transmit and counter queues is needed
+  wc_sync_tx_entry_t          txq_held        [2];
+  logic              [   1:0] txq_held_valid;
+  logic              [ND-1:0] request_waiting;
+
+  // A Sync request or withdrawal of the domain not yet taken by wc_msg
+  always_comb begin
+    for (int d = 0; d < ND; d++) begin
+      request_waiting[d] = sync_offered[d];
+      for (int i = 0; i < 2; i++) begin
+        if (txq_held_valid[i] && txq_held[i].domain == DOMAIN_W'(d)) request_waiting[d] = 1'b1;
+      end
+    end
+  end
+
+  // Waiver: only the head of the counter queue is needed
   /* verilator lint_off PINCONNECTEMPTY */
   wc_sync_fifo #(
       .T    (wc_sync_tx_entry_t),
@@ -211,8 +226,8 @@ module wc_sync_control
       .out_valid  (txq_valid),
       .out_data   (txq_head),
       .out_ready  (txq_pop),
-      .held       (),
-      .held_valid ()
+      .held       (txq_held),
+      .held_valid (txq_held_valid)
   );
 
   wc_sync_fifo #(
@@ -315,6 +330,7 @@ module wc_sync_control
       .rx                  (rx),
       .rx_ready            (rx_ready),
       .rx_one_step         (rx_one_step),
+      .request_waiting     (request_waiting),
       .rpt_valid           (rpt_valid),
       .rpt                 (rpt),
       .rpt_ready           (rpt_ready),

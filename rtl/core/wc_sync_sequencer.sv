@@ -72,12 +72,13 @@ module wc_sync_sequencer
     output logic       rx_ready,
     output logic       rx_one_step,
 
-    input  logic       rpt_valid,
-    input  wc_tx_rpt_t rpt,
-    output logic       rpt_ready,
-    output logic       report_match,
-    output logic       report_old,
-    output logic       report_ends,
+    input  logic       [ND-1:0] request_waiting,
+    input  logic                rpt_valid,
+    input  wc_tx_rpt_t          rpt,
+    output logic                rpt_ready,
+    output logic                report_match,
+    output logic                report_old,
+    output logic                report_ends,
 
     output action_e                   action,
     output logic       [DOMAIN_W-1:0] action_domain,
@@ -132,10 +133,10 @@ module wc_sync_sequencer
     end
   end
 
-  // A Sync report that waits on rpt_valid has already freed its Sync in
-  // wc_msg, so the port's next Sync may be on the line. A new Sync of the
-  // domain waits until the report is taken, because its shift would drop that
-  // next Sync's record while the report still holds the port's old entry.
+  // A new Sync of the domain also waits while a Sync report of the domain
+  // waits on rpt_valid. Its shift would find the reported port's old entry
+  // still full and drop the record of that port's next Sync, which is safe
+  // only while the report hold below keeps that Sync a flag in wc_msg.
   logic report_wait[ND];
 
   always_comb begin
@@ -309,6 +310,7 @@ module wc_sync_sequencer
 
   always_comb begin
     logic current_sent;
+    logic request_hold;
     current_sent = 1'b0;
     for (int p = 0; p < NP; p++) begin
       if (rpt_port == PORT_W'(p) && pd_state[p][rpt_domain] == PD_SENT) current_sent = 1'b1;
@@ -320,7 +322,16 @@ module wc_sync_sequencer
     // own flag decides, because ONE_STEP_ENABLE may have changed since the
     // request.
     report_ends = rpt.dropped || !rpt.two_step;
-    rpt_ready = running && sequencer == SQ_IDLE && !sequencer_claim &&
+    // A Sync report is taken only once every Sync request and withdrawal of
+    // its domain has been taken by wc_msg. wc_msg keeps the reported Sync's
+    // record until we take the report, so the port's next Sync stays a flag
+    // that such a request can still replace. A port whose old entry was full
+    // at the last shift dropped the record of that next Sync for this reason.
+    request_hold = 1'b0;
+    for (int d = 0; d < ND; d++) begin
+      if (rpt_domain == DOMAIN_W'(d) && request_waiting[d]) request_hold = rpt.kind == TXK_SYNC;
+    end
+    rpt_ready = running && sequencer == SQ_IDLE && !sequencer_claim && !request_hold &&
         (!report_match || report_ends || free_found);
     report_start = rpt_valid && rpt_ready && report_match && !report_ends;
   end
