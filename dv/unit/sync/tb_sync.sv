@@ -3517,6 +3517,99 @@ module tb_sync;
     rx_offer_at_once = 1'b0;
   endtask
 
+  // Relays of a port and domain taken for one port by wc_msg's MAC model
+  function automatic int sent_on_port(input int domain, input logic [15:0] ref_id,
+                                      input int port);
+    int found;
+    found = 0;
+    foreach (msg.sent[k]) begin
+      if (k / 1048576 == port && (k / 65536) % 16 == domain && msg.sent[k].ref_id == ref_id)
+        found++;
+    end
+    return found;
+  endfunction
+
+  // The late port keeps A's report back, so B waits there as a flag while A
+  // is the port's old relay. Sync C is taken, and wc_msg takes no request for
+  // about 60 cycles while A's report is raised. A's report must not be taken
+  // before C's request, because C's shift dropped B's record on the late port
+  // and only C replacing B's flag keeps B from leaving without a Follow_Up.
+  task automatic test_report_race();
+    int slave;
+    int late;
+    int unsigned waited;
+    int unsigned replaced;
+    bit report_seen;
+    logic [15:0] sequence_a;
+    logic [15:0] sequence_b;
+    logic [15:0] sequence_c;
+    slave = 0;
+    late  = 9;
+    set_roles(0, slave, NP - 1);
+    rx_offer_at_once = 1'b1;
+    wait_cycles(20);
+    relay_round(0);
+    pause_round();
+    for (int round = 0; round < 4; round++) begin
+      replaced = msg.replaced;
+      msg.report_block[late] = 1'b1;
+      sequence_a = next_sequence[0]++;
+      send_sync(0, slave, sequence_a);
+      wait_cycles(100 + $urandom_range(300));
+      send_fup(0, slave, sequence_a);
+      wait_cycles(900);
+
+      // B pairs and waits on the late port behind A
+      sequence_b = next_sequence[0]++;
+      send_sync(0, slave, sequence_b);
+      wait_cycles(100 + $urandom_range(300));
+      send_fup(0, slave, sequence_b);
+      wait_rx_idle();
+      wait_cycles(900);
+      if (!(msg.pending[late][0].valid && msg.pending[late][0].ref_id == sequence_b)) begin
+        fail("B does not wait on the late port");
+      end
+
+      // C is taken, then wc_msg stalls its requests while A's report is raised
+      sequence_c = next_sequence[0]++;
+      send_sync(0, slave, sequence_c);
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!(rx_valid && rx_ready && rx.msg_type == MSG_SYNC &&
+                   rx.sequence_id == sequence_c) && waited < 4000);
+      if (waited >= 4000) fail("Sync C was not taken");
+      msg.tx_stall = 1'b1;
+      report_seen = 1'b0;
+      for (int c = 0; c < 60; c++) begin
+        @(negedge clk);
+        if (c == 3 + round) msg.report_block[late] = 1'b0;
+        if (msg.rpt_valid && msg.rpt.port == PORT_W'(late) && msg.rpt.ref_id == sequence_a) begin
+          report_seen = 1'b1;
+        end
+      end
+      msg.tx_stall = 1'b0;
+      if (!report_seen) fail("A's report was not raised while C's request waited");
+
+      wait_cycles(200 + $urandom_range(300));
+      send_fup(0, slave, sequence_c);
+      pause_round();
+      $display("round %0d: late port Follow_Ups A %0d, C %0d, B sent %0d with %0d Follow_Ups, replaced %0d",
+               round, followups_of_port(0, sequence_a, late),
+               followups_of_port(0, sequence_c, late), sent_on_port(0, sequence_b, late),
+               followups_of_port(0, sequence_b, late), msg.replaced - replaced);
+      if (followups_of_port(0, sequence_a, late) != 1) fail("no Follow_Up of A on the late port");
+      if (followups_of_port(0, sequence_c, late) != 1) fail("no Follow_Up of C on the late port");
+      if (sent_on_port(0, sequence_b, late) != 0) begin
+        if (followups_of_port(0, sequence_b, late) != 1) fail("B left the late port without its Follow_Up");
+      end else if (msg.replaced == replaced) begin
+        fail("B neither left the late port nor was replaced");
+      end
+    end
+    rx_offer_at_once = 1'b0;
+  endtask
+
   task automatic run_test(input string name);
     $display("test %s", name);
     case (name)
@@ -3552,6 +3645,7 @@ module tb_sync;
       "old_relay": test_old_relay();
       "old_tlv": test_old_tlv();
       "report_wait": test_report_wait();
+      "report_race": test_report_race();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

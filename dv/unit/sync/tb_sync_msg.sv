@@ -104,7 +104,8 @@ module tb_sync_msg
   int unsigned                      onestep_ready_delay = 0;
   int unsigned                      ctx_ready_percent = 80;
   int unsigned                      rpt_ready_hold = 0;
-  bit                               free_at_match = 1'b1;
+  bit                               free_at_match = 1'b0;
+  bit                               tx_stall = 1'b0;
   int unsigned                      drop_percent = 0;
   int unsigned                      fallback_percent = 0;
   int unsigned                      duplicate_percent = 0;
@@ -114,6 +115,7 @@ module tb_sync_msg
   int unsigned                      tmr_ready_percent = 70;
   longint unsigned                  send_hold                   [ NP];
   longint unsigned                  report_hold                 [ NP];
+  bit                               report_block                [ NP];
   longint unsigned                  fup_timeout_cycles = 6000;
   longint unsigned                  sync_interval_cycles        [ ND];
   longint unsigned                  sync_timeout_cycles = 40000;
@@ -193,7 +195,7 @@ module tb_sync_msg
 
   assign offered_body = wc_tx_body_onestep_t'(tx.body);
   assign onestep_offer = tx_valid && !tx.cancel && tx.kind == TXK_SYNC && offered_body.one_step;
-  assign tx_ready = tx_ready_random &&
+  assign tx_ready = tx_ready_random && !tx_stall &&
       !(onestep_offer && onestep_ready_delay != 0 && onestep_offered < onestep_ready_delay);
 
   always_comb begin
@@ -232,6 +234,7 @@ module tb_sync_msg
     for (int p = 0; p < NP; p++) begin
       send_hold[p]   = 0;
       report_hold[p] = 0;
+      report_block[p] = 1'b0;
       fup_stall[p]   = 1'b0;
       for (int d = 0; d < ND; d++) fup_queued[p][d] = 0;
       for (int d = 0; d < ND; d++) begin
@@ -364,9 +367,9 @@ module tb_sync_msg
       end
 
       // Syncs leave their ports, one of a port and domain in flight. As in
-      // wc_msg, the next may leave once the report of the one before is raised
-      // toward the relay. With free_at_match off it waits until the report is
-      // taken.
+      // wc_msg, the next waits until the report of the one before has been
+      // taken by the relay. With free_at_match set it may leave once that
+      // report is raised, as an earlier wc_msg allowed.
       for (int p = 0; p < NP; p++) begin
         for (int d = 0; d < ND; d++) begin
           if (!port_up[p]) in_flight[p][d] = 1'b0;
@@ -432,7 +435,21 @@ module tb_sync_msg
         end
         void'(reports.pop_front());
         rpt_valid <= 1'b0;
-      end else if (!rpt_valid && reports.size() != 0 && reports[0].due <= cycle) begin
+      end else if (!rpt_valid && reports.size() != 0) begin
+        // The first report due whose port is not blocked is raised
+        for (int i = 0; i < reports.size(); i++) begin
+          if (reports[i].due > cycle) break;
+          if (!report_block[reports[i].rpt.port]) begin
+            report_t chosen;
+            chosen = reports[i];
+            reports.delete(i);
+            reports.push_front(chosen);
+            break;
+          end
+        end
+      end
+      if (!rpt_valid && reports.size() != 0 && reports[0].due <= cycle &&
+          !report_block[reports[0].rpt.port]) begin
         rpt_valid <= 1'b1;
         rpt <= reports[0].rpt;
         if (free_at_match && next_sequence[reports[0].rpt.port][reports[0].rpt.domain] ==
