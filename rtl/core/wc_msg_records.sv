@@ -1,9 +1,11 @@
 // Awaiting-completion records. A record per port, kind and domain is taken when
 // its frame is scheduled and released only when both the shim's report and a
-// 'sent' completion have arrived, or on 'dropped'. The state is two flags per
-// record in flops, and the sequenceId and ref_id sit in the context RAM. Reports are matched by port, type,
-// domain and sequenceId through one RAM read and routed to their owner; a
-// dropped Sync or Pdelay frame goes to its owner as a report with dropped set.
+// 'sent' completion have arrived, or on 'dropped'. A Sync record is held on
+// until wc_sync takes its routed report. The state is two flags per record in
+// flops, and the sequenceId and ref_id sit in the context RAM. Reports are
+// matched by port, type, domain and sequenceId through one RAM read and routed
+// to their owner; a dropped Sync or Pdelay frame goes to its owner as a report
+// with dropped set.
 module wc_msg_records
   import wc_pkg::*;
   import wc_msg_pkg::*;
@@ -72,9 +74,15 @@ module wc_msg_records
 
   assign port_fell = port_up_q & ~port_up;
 
+  // A Sync record stays taken while its routed report, matched or dropped,
+  // waits for wc_sync. The next Sync of the port and domain is thus not picked
+  // before wc_sync has seen the report and can still replace that Sync.
   always_comb begin
     for (int p = 0; p < NP; p++) begin
       record_free[p] = ~(need_rpt[p] | need_cpl[p] | drop[p]);
+      if (sync_rpt_valid && 32'(rpt.port) == p) begin
+        record_free[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(rpt.domain)] = 1'b0;
+      end
     end
   end
 
