@@ -3445,6 +3445,98 @@ module tb_msg;
     check_tx_counts();
   endtask
 
+  // A two-step Sync of port 3, domain 0, reports while wc_sync takes no Sync
+  // report, and the port's next Sync of the domain is already pending. The
+  // next Sync must not be picked while the routed report waits, and must leave
+  // once it is taken. The second round drops the first Sync, so the waiting
+  // report is a drop report. In the third the link goes down and up while the
+  // report waits, and a Sync requested after that waits for the report too.
+  localparam int SYNC_REPORT_HOLD_CYCLES = 800;
+
+  task automatic wait_bounded_sync_rpt(input int p, input string what);
+    int n;
+    n = 0;
+    while (!(sync_rpt_valid && 32'(rpt.port) == p && rpt.kind == TXK_SYNC) && n < 5000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n == 5000) fail($sformatf("%s: no Sync report routed", what));
+  endtask
+
+  task automatic test_sync_report_hold();
+    int p;
+    p = 3;
+    load_gm_fields();
+    cpl_min[p] = 150;
+    cpl_max[p] = 150;
+    rpt_min[p] = 200;
+    rpt_max[p] = 200;
+    for (int round = 0; round < 3; round++) begin
+      string what;
+      int sent;
+      int n;
+      what = round == 0 ? "reported" : round == 1 ? "dropped" : "link down";
+      sent = frames_kind[p][TXK_SYNC];
+      rpt_ready_pct = 0;
+      drop_pct[p] = round == 1 ? 100 : 0;
+
+      // first Sync on the line, then the next one pending behind its record
+      send_sync(NP'(1 << p), 0, 16'(16'h0360 + 2 * round));
+      n = 0;
+      while (frames_kind[p][TXK_SYNC] == sent && n < 5000) begin
+        @(posedge clk);
+        n++;
+      end
+      if (frames_kind[p][TXK_SYNC] == sent) fail($sformatf("%s: first Sync not sent", what));
+      drop_pct[p] = 0;
+      send_sync(NP'(1 << p), 0, 16'(16'h0361 + 2 * round));
+      if (sync_rpt_valid) fail($sformatf("%s: report routed before the next Sync was pending", what));
+
+      // the report waits in wc_msg with the completion already in
+      wait_bounded_sync_rpt(p, what);
+      if (rpt.dropped != (round == 1)) fail($sformatf("%s: routed report has the wrong drop flag", what));
+      n = 0;
+      while (cpl_q[p].size() != 0 && n < 1000) begin
+        @(posedge clk);
+        n++;
+      end
+      if (round == 2) begin
+        int key;
+        exp_rpt_t held;
+        key = rpt_key(rpt.port, rpt.kind, rpt.domain, rpt.sequence_id);
+        held = exp_rpt[key];
+        set_port_up(p, 0);
+        wait_cycles(20);
+        set_port_up(p, 1);
+        exp_rpt[key] = held;
+        wait_cycles(20);
+        send_sync(NP'(1 << p), 0, 16'h0366);
+      end
+      for (int i = 0; i < SYNC_REPORT_HOLD_CYCLES; i++) begin
+        @(posedge clk);
+        if (!sync_rpt_valid) fail($sformatf("%s: routed report withdrawn", what));
+        if (m_axis_tvalid[p] || frames_kind[p][TXK_SYNC] != sent + 1) begin
+          fail($sformatf("%s: next Sync picked %0d cycles into the report wait", what, i));
+          break;
+        end
+      end
+
+      // once the report is taken the next Sync leaves
+      @(negedge clk);
+      rpt_ready_pct = 100;
+      n = 0;
+      while (frames_kind[p][TXK_SYNC] == sent + 1 && n < 2000) begin
+        @(posedge clk);
+        n++;
+      end
+      if (frames_kind[p][TXK_SYNC] != sent + 2)
+        fail($sformatf("%s: next Sync not sent after the report was taken", what));
+      drain();
+    end
+    rpt_ready_pct = 80;
+    check_tx_counts();
+  endtask
+
   // A port leaves the master role while its Sync waits behind a stalled MAC,
   // as at a grandmaster change: a one-step Sync whose slot has answered, then
   // a two-step Sync. The grandmaster change's withdrawal names only the ports
@@ -3928,6 +4020,7 @@ module tb_msg;
       "onestep_role": test_onestep_role();
       "refusals": test_refusals();
       "sync_overlap": test_sync_overlap();
+      "sync_report_hold": test_sync_report_hold();
       "onestep_leave": test_onestep_leave();
       "onestep_cancel_pick": test_onestep_cancel_pick();
       "fup_wait": test_fup_wait();
