@@ -1,6 +1,7 @@
 // Model of wc_msg as the Sync relay sees it: transmit requests with their own
-// sequenceIds, egress reports, the context RAM, receipt timers and the counter
-// and timer queues
+// sequenceIds, one Sync of a port and domain in flight, Follow_Ups queued two
+// deep with the TLV fields of their request, egress reports, the context RAM,
+// receipt timers and the counter and timer queues
 module tb_sync_msg
   import wc_pkg::*;
   import tb_sync_pkg::*;
@@ -72,6 +73,21 @@ module tb_sync_msg
     logic [COUNT_W-1:0] count;
   } tx_log_t;
 
+  // A Follow_Up taken and waiting to be built, with the TLV fields stored
+  // apart from its body, and one built with the TLV fields read back
+  typedef struct {
+    wc_tx_req_t req;
+    logic [FUP_TLV_W-1:0] tlv;
+    longint unsigned due;
+    logic filler;
+  } fup_wait_t;
+
+  typedef struct {
+    wc_tx_req_t req;
+    longint unsigned cycle;
+    logic [FUP_TLV_W-1:0] tlv;
+  } fup_built_t;
+
   // A one-step Sync that left one-step: its slot values and the stamp of its SFD
   typedef struct {
     int port;
@@ -88,6 +104,8 @@ module tb_sync_msg
   int unsigned                      onestep_ready_delay = 0;
   int unsigned                      ctx_ready_percent = 80;
   int unsigned                      rpt_ready_hold = 0;
+  bit                               free_at_match = 1'b0;
+  bit                               tx_stall = 1'b0;
   int unsigned                      drop_percent = 0;
   int unsigned                      fallback_percent = 0;
   int unsigned                      duplicate_percent = 0;
@@ -97,6 +115,7 @@ module tb_sync_msg
   int unsigned                      tmr_ready_percent = 70;
   longint unsigned                  send_hold                   [ NP];
   longint unsigned                  report_hold                 [ NP];
+  bit                               report_block                [ NP];
   longint unsigned                  fup_timeout_cycles = 6000;
   longint unsigned                  sync_interval_cycles        [ ND];
   longint unsigned                  sync_timeout_cycles = 40000;
@@ -104,14 +123,23 @@ module tb_sync_msg
   // One context write held without ready, see hold_ctx_write
   logic                             ctx_hold_armed = 1'b0;
   logic            [CTX_ADDR_W-1:0] ctx_hold_addr = '0;
+  logic            [CTX_ADDR_W-1:0] ctx_hold_mask = '1;
   int unsigned                      ctx_hold_cycles = 0;
   int unsigned                      ctx_hold_count = 0;
   int unsigned                      ctx_holds = 0;
   logic                             ctx_ready_random;
   logic                             ctx_hold;
 
-  // Follow_Ups of one port and domain handed back while hand_back_on is set
-  bit                               hand_back_on = 1'b0;
+  // Follow_Ups of a port are not built while its fup_stall is set. A request
+  // that finds two Follow_Ups of its port and domain waiting is handed back.
+  // The hand-backs of one port and domain are watched: the first request
+  // handed back, and every later offer that differs from it.
+  bit                               fup_stall                   [ NP];
+  fup_wait_t                        fup_waiting                 [ NP] [ND] [$];
+  int unsigned                      fup_queued                  [ NP] [ND];
+  fup_built_t                       fup_built                   [  $];
+  wc_tx_req_t                       handed_back                 [  $];
+  int unsigned                      hand_backs = 0;
   int                               hand_back_port = 0;
   int                               hand_back_domain = 0;
   int unsigned                      hand_back_count = 0;
@@ -133,9 +161,10 @@ module tb_sync_msg
   int unsigned                      tmr_set_count;
   wc_tmr_evt_t                      tmr_set_log                 [  $];
   int unsigned                      replaced;
-  logic            [CTX_DATA_W-1:0] mem                         [256];
+  logic            [CTX_DATA_W-1:0] mem                         [512];
 
   pending_sync_t                    pending                     [ NP] [ND];
+  bit                               in_flight                   [ NP] [ND];
   logic            [          15:0] next_sequence               [ NP] [ND];
   report_t                          reports                     [  $];
   logic            [CTX_DATA_W-1:0] read_data                   [  $];
@@ -146,15 +175,19 @@ module tb_sync_msg
   wc_tmr_evt_t                      fired                       [  $];
   longint unsigned                  cycle;
 
-  // The next write to addr sees ctx_ready low for its first cycles offered
-  task automatic hold_ctx_write(input logic [CTX_ADDR_W-1:0] addr, input int unsigned cycles);
+  // The next write to addr, compared in the bits of mask, sees ctx_ready low
+  // for its first cycles offered
+  task automatic hold_ctx_write(input logic [CTX_ADDR_W-1:0] addr, input int unsigned cycles,
+                                input logic [CTX_ADDR_W-1:0] mask = '1);
     ctx_hold_addr   <= addr;
+    ctx_hold_mask   <= mask;
     ctx_hold_cycles <= cycles;
     ctx_hold_count  <= 0;
     ctx_hold_armed  <= 1'b1;
   endtask
 
   // A one-step request waits for its slot loads, here a set number of cycles
+  wc_tx_body_fup_t     body_view_fup;
   logic                tx_ready_random;
   logic                onestep_offer;
   int unsigned         onestep_offered;
@@ -162,13 +195,32 @@ module tb_sync_msg
 
   assign offered_body = wc_tx_body_onestep_t'(tx.body);
   assign onestep_offer = tx_valid && !tx.cancel && tx.kind == TXK_SYNC && offered_body.one_step;
-  assign tx_ready = tx_ready_random &&
+  assign tx_ready = tx_ready_random && !tx_stall &&
       !(onestep_offer && onestep_ready_delay != 0 && onestep_offered < onestep_ready_delay);
 
-  assign tx_retry = tx_valid && tx_ready && hand_back_on && tx.kind == TXK_FOLLOW_UP &&
-      tx.port_mask[hand_back_port] && tx.domain == DOMAIN_W'(hand_back_domain);
+  always_comb begin
+    tx_retry = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      if (tx_valid && tx_ready && tx.kind == TXK_FOLLOW_UP && tx.port_mask[p] &&
+          fup_queued[p][tx.domain] >= 2) begin
+        tx_retry = 1'b1;
+      end
+    end
+  end
 
-  assign ctx_hold = ctx_hold_armed && ctx_valid && ctx.write && ctx.addr == ctx_hold_addr;
+  // Two Follow_Ups of a port and domain that wait, as if left by earlier relays
+  task automatic fill_fup_queue(input int port, input int domain);
+    fup_wait_t filler;
+    filler.req = '0;
+    filler.tlv = '0;
+    filler.due = 0;
+    filler.filler = 1'b1;
+    while (fup_waiting[port][domain].size() < 2) fup_waiting[port][domain].push_back(filler);
+    fup_queued[port][domain] <= fup_waiting[port][domain].size();
+  endtask
+
+  assign ctx_hold = ctx_hold_armed && ctx_valid && ctx.write &&
+      (ctx.addr & ctx_hold_mask) == (ctx_hold_addr & ctx_hold_mask);
   assign ctx_ready = ctx_ready_random && !ctx_hold && !ctx_stall;
 
   function automatic int key(input int port, input int domain, input logic [15:0] sequence_id);
@@ -176,12 +228,15 @@ module tb_sync_msg
   endfunction
 
   initial begin
-    for (int a = 0; a < 256; a++) begin
+    for (int a = 0; a < 512; a++) begin
       for (int w = 0; w < CTX_DATA_W / 32; w++) mem[a][w*32+:32] = $urandom();
     end
     for (int p = 0; p < NP; p++) begin
       send_hold[p]   = 0;
       report_hold[p] = 0;
+      report_block[p] = 1'b0;
+      fup_stall[p]   = 1'b0;
+      for (int d = 0; d < ND; d++) fup_queued[p][d] = 0;
       for (int d = 0; d < ND; d++) begin
         next_sequence[p][d] = 16'($urandom());
         tick_due[p][d] = 0;
@@ -199,7 +254,14 @@ module tb_sync_msg
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int p = 0; p < NP; p++) for (int d = 0; d < ND; d++) pending[p][d].valid = 1'b0;
+      for (int p = 0; p < NP; p++) begin
+        for (int d = 0; d < ND; d++) begin
+          pending[p][d].valid = 1'b0;
+          in_flight[p][d] = 1'b0;
+          fup_waiting[p][d].delete();
+          fup_queued[p][d] <= 0;
+        end
+      end
       reports.delete();
       read_data.delete();
       read_due.delete();
@@ -220,13 +282,20 @@ module tb_sync_msg
 
       // Transmit requests; a request handed back is offered again unchanged
       if (tx_retry) begin
-        if (hand_back_count == 0) begin
-          hand_back_req   = tx;
-          hand_back_first = cycle;
-        end else if (tx != hand_back_req) begin
-          hand_back_changed++;
+        bit known;
+        hand_backs++;
+        known = 1'b0;
+        foreach (handed_back[i]) if (handed_back[i] == tx) known = 1'b1;
+        if (!known) handed_back.push_back(tx);
+        if (tx.port_mask[hand_back_port] && tx.domain == DOMAIN_W'(hand_back_domain)) begin
+          if (hand_back_count == 0) begin
+            hand_back_req   = tx;
+            hand_back_first = cycle;
+          end else if (tx != hand_back_req) begin
+            hand_back_changed++;
+          end
+          hand_back_count++;
         end
-        hand_back_count++;
       end else if (tx_valid && tx_ready) begin
         tx_log_t entry;
         wc_tx_body_onestep_t body_view;
@@ -236,7 +305,21 @@ module tb_sync_msg
         entry.now_units = to_units(now);
         entry.count = count;
         if (tx.kind == TXK_FOLLOW_UP) begin
+          body_view_fup = wc_tx_body_fup_t'(tx.body);
           fup_log.push_back(entry);
+          for (int i = handed_back.size() - 1; i >= 0; i--) begin
+            if (handed_back[i] == tx) handed_back.delete(i);
+          end
+          for (int p = 0; p < NP; p++) begin
+            if (tx.port_mask[p]) begin
+              fup_wait_t waiting;
+              waiting.req = tx;
+              waiting.tlv = body_view_fup.tlv;
+              waiting.due = cycle + 2 + $urandom_range(20);
+              waiting.filler = 1'b0;
+              fup_waiting[p][tx.domain].push_back(waiting);
+            end
+          end
         end else begin
           if (body_view.one_step && !tx.cancel) onestep_log.push_back(entry);
           else sync_log.push_back(entry);
@@ -260,11 +343,38 @@ module tb_sync_msg
         end
       end
 
-      // Syncs leave their ports
+      // Follow_Ups are built in order, with the TLV fields stored at the take
       for (int p = 0; p < NP; p++) begin
         for (int d = 0; d < ND; d++) begin
+          if (!port_up[p]) fup_waiting[p][d].delete();
+          if (fup_waiting[p][d].size() != 0 && !fup_stall[p] &&
+              fup_waiting[p][d][0].due <= cycle) begin
+            fup_wait_t  waiting;
+            fup_built_t built;
+            waiting = fup_waiting[p][d].pop_front();
+            if (!waiting.filler) begin
+              built.req = waiting.req;
+              built.cycle = cycle;
+              built.tlv = waiting.tlv;
+              fup_built.push_back(built);
+            end
+            if (fup_waiting[p][d].size() != 0 && fup_waiting[p][d][0].due < cycle + 2) begin
+              fup_waiting[p][d][0].due = cycle + 2;
+            end
+          end
+          fup_queued[p][d] <= fup_waiting[p][d].size();
+        end
+      end
+
+      // Syncs leave their ports, one of a port and domain in flight. As in
+      // wc_msg, the next waits until the report of the one before has been
+      // taken by the relay. With free_at_match set it may leave once that
+      // report is raised, as an earlier wc_msg allowed.
+      for (int p = 0; p < NP; p++) begin
+        for (int d = 0; d < ND; d++) begin
+          if (!port_up[p]) in_flight[p][d] = 1'b0;
           if (pending[p][d].valid && !port_up[p]) pending[p][d].valid = 1'b0;
-          if (pending[p][d].valid && pending[p][d].due <= cycle) begin
+          if (pending[p][d].valid && pending[p][d].due <= cycle && !in_flight[p][d]) begin
             sent_t record;
             report_t report;
             logic [LANE_W-1:0] lane;
@@ -303,6 +413,7 @@ module tb_sync_msg
             insert_report(report);
             next_sequence[p][d]++;
             pending[p][d].valid = 1'b0;
+            in_flight[p][d] = 1'b1;
           end
         end
       end
@@ -313,6 +424,9 @@ module tb_sync_msg
         k = key(rpt.port, rpt.domain, rpt.sequence_id);
         sent[k].reported = 1'b1;
         sent[k].report_cycle = cycle;
+        if (next_sequence[rpt.port][rpt.domain] == rpt.sequence_id + 16'd1) begin
+          in_flight[rpt.port][rpt.domain] = 1'b0;
+        end
         if ($urandom_range(99) < duplicate_percent) begin
           report_t copy;
           copy = reports[0];
@@ -321,9 +435,27 @@ module tb_sync_msg
         end
         void'(reports.pop_front());
         rpt_valid <= 1'b0;
-      end else if (!rpt_valid && reports.size() != 0 && reports[0].due <= cycle) begin
+      end else if (!rpt_valid && reports.size() != 0) begin
+        // The first report due whose port is not blocked is raised
+        for (int i = 0; i < reports.size(); i++) begin
+          if (reports[i].due > cycle) break;
+          if (!report_block[reports[i].rpt.port]) begin
+            report_t chosen;
+            chosen = reports[i];
+            reports.delete(i);
+            reports.push_front(chosen);
+            break;
+          end
+        end
+      end
+      if (!rpt_valid && reports.size() != 0 && reports[0].due <= cycle &&
+          !report_block[reports[0].rpt.port]) begin
         rpt_valid <= 1'b1;
         rpt <= reports[0].rpt;
+        if (free_at_match && next_sequence[reports[0].rpt.port][reports[0].rpt.domain] ==
+                                 reports[0].rpt.sequence_id + 16'd1) begin
+          in_flight[reports[0].rpt.port][reports[0].rpt.domain] = 1'b0;
+        end
       end
 
       // Context RAM
