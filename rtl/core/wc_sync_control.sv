@@ -200,12 +200,17 @@ module wc_sync_control
   logic              [   1:0] txq_held_valid;
   logic              [ND-1:0] request_waiting;
 
-  // A Sync request or withdrawal of the domain not yet taken by wc_msg
+  // A Sync request or withdrawal of the domain not yet taken by wc_msg. The
+  // one-step requests of a Sync are made by its prepare after the Sync is
+  // taken, so a prepare that waits or runs counts too.
   always_comb begin
     for (int d = 0; d < ND; d++) begin
-      request_waiting[d] = sync_offered[d];
+      request_waiting[d] = sync_offered[d] || prepare_any[d];
       for (int i = 0; i < 2; i++) begin
         if (txq_held_valid[i] && txq_held[i].domain == DOMAIN_W'(d)) request_waiting[d] = 1'b1;
+      end
+      for (int j = 0; j < JOBS; j++) begin
+        if (job_prepare[j] && job_domain[j] == DOMAIN_W'(d)) request_waiting[d] = 1'b1;
       end
     end
   end
