@@ -39,9 +39,10 @@ request and response structs are type parameters (``alu_req_t``,
    * - ``rx_valid``, ``rx``, ``rx_ready``
      - Sync and Follow_Up of domain index ``rx.domain``. ``rx_ready`` is low while the
        message waits for a free job slot, queue space, the ingress conversion of its
-       Sync, the context loader or the hand-over of a paired Sync (see
-       Consecutive Syncs), and when a one-step Sync is looked at the first
-       time. It is high only in a cycle where ``rx_valid`` is high.
+       Sync, the context loader, the hand-over of a paired Sync, a Sync report of
+       its domain on ``rpt_valid`` or a free relay bank (see Consecutive Syncs),
+       and when a one-step Sync is looked at the first time. It is high only in
+       a cycle where ``rx_valid`` is high.
    * - ``tmr_valid``, ``tmr``
      - ``TMR_SYNC_RX_TIMEOUT`` and ``TMR_FUP_TIMEOUT`` events, matched by domain,
        and ``TMR_SYNC_TX`` events, matched by port and domain.
@@ -112,9 +113,9 @@ one-step and carries its own correction (see One-step transmit).
 A Follow_Up from the slave port whose sequenceId equals the held Sync's pairs
 with it. The sequencer waits until the ingress job of that Sync has written
 its result, then has the context loader drain the loaded context, copies word 0
-of the message into the loaded context and writes it from there to domain word
-0 and to word 0 of the relay's bank. When both writes are taken, the message is
-taken too, the rest of the context is loaded from it, ``TMR_FUP_TIMEOUT`` is
+of the message into the loaded context and writes it from there to word 0 of
+the relay's bank and then to domain word 0. When both writes are taken, the
+message is taken too, the rest of the context is loaded from it, ``TMR_FUP_TIMEOUT`` is
 stopped and a Follow_Up job starts. That job looks up the slave port, forms the
 per-domain terms and writes them to domain word 2, then to word 1 of the
 relay's bank. The servo sample is given one cycle before the first write is
@@ -147,16 +148,24 @@ Relay banks
 
 Each domain has 16 relay banks of two words at ``ctx_relay_addr(d, b, w)``
 (256 + {d, b, w}). The bank is the identity of a relay. The domain's
-generation is the bank of its current relay, every job and relay record
-carries it, and every Follow_Up request names it in the ``bank`` field of its
-body, so that ``wc_msg`` takes the Follow_Up information TLV from word 0 of
-that bank. At each new relay and at each clearing of a domain, the new
-generation is the next bank, counting up from the current one and wrapping,
-that nothing of the domain refers to: no old-relay entry, no job and not the
-loaded context. A free bank always exists. A domain has at most nine
-old-relay entries while it has a slave port (ten as grandmaster, one per
-master port), three jobs and the loaded context, so with the current relay at
-most 15 of the 16 banks are in use.
+generation is the bank of its current relay, and every job and relay record
+carries it. The banks belong to ``wc_sync`` alone. ``wc_msg`` never reads
+them, because a Follow_Up request carries everything its frame needs from the
+relay, the Follow_Up information TLV fields included (see Follow_Up
+computation). A bank can therefore be given to a new relay while ``wc_msg``
+still holds a Follow_Up of the relay that had it before, queued behind a
+stalled port for any length of time.
+
+At each new relay and at each clearing of a domain, the new generation is the
+next bank, counting up from the current one and wrapping, that nothing of the
+domain refers to: no old-relay entry, no job, not the loaded context and not
+the bank that the loader is loading. In the worst case sixteen different
+banks are named at once: ten old-relay entries (a grandmaster domain can have
+ten master ports), three jobs, the loaded context, the loader's bank and the
+current relay. The sequencer then starts no new relay or clearing of the
+domain until a bank is free, and waits as it does for a full queue. This
+needs every one of those references to name a different bank, so we do not
+expect the wait to occur.
 
 Old-relay entries
 ~~~~~~~~~~~~~~~~~
@@ -177,6 +186,19 @@ sequenceId goes to the current relay, as under Normal operation. Otherwise,
 if the port's entry is valid and its sequenceId equals the ``ref_id``, the
 report starts a port job of the entry's bank and the entry is emptied. Any
 other report is ignored.
+
+Dropping the current record behind an occupied entry relies on its Sync
+still waiting in ``wc_msg``. But ``wc_msg`` frees a Sync record as soon as its
+report matches, and then holds the routed report in one register until we
+take it, which may wait for a job slot. In that time the port's next
+Sync can leave the line. The sequencer therefore takes no new Sync of a
+domain while a Sync report of that domain waits on ``rpt_valid``. For
+example, port 9's entry holds Sync A and its record holds Sync B, which waits
+in ``wc_msg`` behind A. A's report matches, so B may leave the line, but all
+three job slots are busy and A's report waits there. If Sync C were taken now,
+B's record would be dropped and port 9 would get no Follow_Up for B. Instead
+C waits until A's report is taken, which empties the entry, and C then moves
+B into it.
 
 An entry survives the replacement or abandonment of the held Sync and a
 Follow_Up timeout. A clearing of the domain (Sync receipt timeout,
@@ -264,9 +286,13 @@ The additive form needs no multiply and makes ``r`` exact.
 
 The Follow_Up request carries ``origin`` = preciseOriginTimestamp of the
 upstream Follow_Up, ``correction`` = ``correction_m``, ``rate_offset`` = ``r``,
-``sequence_id`` = the sequenceId of the Sync sent on port m, ``bank`` = the
-relay's bank, ``ref_id`` = the upstream sequenceId and ``port_mask`` = port m
-only. The correctionField of a received two-step Sync is not used.
+``sequence_id`` = the sequenceId of the Sync sent on port m, ``tlv`` = the
+gmTimeBaseIndicator, lastGmPhaseChange and scaledLastGmFreqChange of the
+upstream Follow_Up (in the layout of domain word 0, bits 143:0), ``ref_id`` =
+the upstream sequenceId and ``port_mask`` = port m only. The origin, the TLV
+fields and the ``ref_id`` come from the loaded context of the relay, which
+the pairing fills from the Follow_Up and a reload from word 0 of the relay's
+bank. The correctionField of a received two-step Sync is not used.
 
 Servo sample
 ------------
@@ -514,9 +540,11 @@ be handed over as a paired Sync can. In that step it
 - queues one Sync request with ``port_mask`` set for every eligible master
   port with ``one_step_enable`` clear and marks those records *sent*, and sets
   the records of the eligible one-step ports *busy* to wait for the prepare,
-- starts a job that writes domain word 0 and word 0 of the new relay's bank
-  with the Follow_Up information TLV of a grandmaster and the ``ref_id`` in
-  bits 239:224.
+- starts a job that writes word 0 of the new relay's bank with the
+  Follow_Up information TLV of a grandmaster and the ``ref_id`` in bits
+  239:224. In a grandmaster domain, domain word 0 is written only by the
+  one-step prepare, for the one-step frames that read it (see One-step
+  origination).
 
 The TLV fields are zero. The standard's grandmaster takes gmTimeBaseIndicator,
 lastGmPhaseChange and scaledLastGmFreqChange from its ClockSource entity,
@@ -556,9 +584,8 @@ and requests the Follow_Up with ``origin`` = the seconds and nanoseconds of
 ``D``, ``correction`` = the fraction of ``D`` (0 to 65535, in ns x 2^16),
 ``rate_offset`` = ``Ar`` of the loaded context, ``sequence_id`` = the
 sequenceId of the Sync sent on port
-m, ``ref_id`` = the ref_id of the origination and ``bank`` = the relay's bank.
-The request waits until both writes of word 0 have been taken, so ``wc_msg``
-always builds it with the grandmaster's TLV. A TDIFF or TSUM that overflows
+m, ``ref_id`` = the ref_id of the origination and ``tlv`` = zero, the TLV
+fields of a grandmaster. A TDIFF or TSUM that overflows
 ends the job with no Follow_Up. This happens only when the anchor lies seconds away from the
 egress time, which the periodic re-anchoring of the servo rules out.
 
@@ -598,7 +625,7 @@ and ``c0``::
    step = MUL(increment, 2^30 + (Ar >>> 11), 30)
    lane = MUL(4 x LANE_STEP_SCALED, 2^30 + (Ar >>> 11), 30)
 
-Once the origination's own writes of word 0 have been taken, it writes
+Once the origination's own write of bank word 0 has been taken, it writes
 the two words that ``wc_msg`` builds the frame from, each as a whole word:
 
 .. list-table::
@@ -646,10 +673,10 @@ of a relay bank has the layout of domain word 0.
    * - ``ctx_domain_addr(d, 0)``, ``ctx_relay_addr(d, b, 0)``
      - [15:0]
      - gmTimeBaseIndicator
-     - both on pairing with the same data, and with the TLV fields zero at
-       each origination. ``wc_msg`` reads domain word 0 for one-step frames
-       and bank word 0 for the Follow_Up information TLV of the bank's
-       Follow_Ups. The loader reads bank word 0
+     - both on pairing with the same data, bank word 0 first. Bank word 0
+       with the TLV fields zero at each origination, and domain word 0 by
+       the one-step prepare of an origination. ``wc_msg`` reads domain word
+       0 for one-step frames, and the loader reads bank word 0
    * -
      - [111:16]
      - lastGmPhaseChange
@@ -681,9 +708,9 @@ of a relay bank has the layout of domain word 0.
      - egress time, sequenceId of the Sync sent on p, record generation
      - by a port job before the current relay's terms are ready
 
-Word 1 of a bank belongs to ``wc_sync`` alone, and its layout is the unit's
-own. A reload reads the two words of the relay's bank, so domain words 0 and
-2, which every pairing rewrites for ``wc_msg``, are never read back. Domain
+The relay banks belong to ``wc_sync`` alone, and the layout of word 1 is the
+unit's own. A reload reads the two words of the relay's bank, so domain words
+0 and 2, which every pairing rewrites for ``wc_msg``, are never read back. Domain
 words 1 and 3 and words 232 to 239 are not used. As grandmaster, the one-step
 prepare also writes domain words 0 and 2 as listed under One-step
 origination. Each word is written by one step of one domain's processing,
@@ -815,9 +842,8 @@ Dispatch may withdraw a Follow_Up that has waited four cycles and put another
 message on the bus. A pairing therefore needs its Follow_Up offered in every
 cycle from the decision until both writes of word 0 are taken, and nothing of
 the pairing happens before that cycle. Word 0 is copied into the loaded context
-when the loader has drained (the TLV fields go into the ingress and base
-fields, which the pairing reloads anyway), so a raised write never depends on
-``rx``.
+when the loader has drained, and both writes are made from there, so a raised
+write never depends on ``rx``.
 
 .. list-table::
    :header-rows: 1
@@ -889,9 +915,9 @@ Transmit requests of all domains leave in this order: queued Sync requests and
 withdrawals first, in the order of their events (a two-entry queue), then
 Follow_Ups of the job slots in slot order from a turn. A request is held until
 ``tx_ready`` and nothing is dropped. The ``ref_id`` of a job's request, and
-the upstream fields of a relayed Follow_Up, come from the loaded context of
-the job's relay, which the loader does not change while a job offers a
-request. When the queue is full, the sequencer stops taking messages and
+the upstream fields of a relayed Follow_Up (origin and TLV fields), come from
+the loaded context of the job's relay, which the loader does not change while
+a job offers a request. When the queue is full, the sequencer stops taking messages and
 events until it drains. Timer events and ``gm_change`` pulses are latched per
 domain while the sequencer waits.
 
@@ -906,13 +932,15 @@ slot 1, then slot 2, and only then slot 0 again. The turn starts at slot 0
 after reset and moves only at a hand-back. A port that goes down has the next
 offer refused by ``wc_msg``, which ends the job as a take does.
 
-A job whose Follow_Up was handed back no longer uses the loaded context, so
-the loader may pair a Follow_Up of any domain or reload another relay
-meanwhile. Before it offers again, the job needs its own relay loaded and
-ready. Otherwise it waits in its slot, as any job of a relay that is not
-loaded does, until the loader reloads its bank. The reloaded words give the
-same ``ref_id`` and upstream fields, so the request is offered again
-unchanged. For example, port 8's MAC stops taking frames while two
+A job whose Follow_Up was handed back moves to a retry state that does not
+use the loaded context, so the loader may pair a Follow_Up of any domain or
+reload another relay meanwhile. Before it offers again, the job needs its own
+relay loaded and ready. Otherwise it waits in its slot, as any job of a relay
+that is not loaded does, until the loader reloads its bank. The reloaded words
+give the same ``ref_id`` and upstream fields, so the request is offered again
+unchanged. An originated Follow_Up keeps the rate offset of its first offer,
+because a reload takes the domain's anchor afresh and ``Ar`` may have moved
+since. For example, port 8's MAC stops taking frames while two
 Follow_Ups of domain 0 wait for it in ``wc_msg``, so the Follow_Up of Sync B
 of domain 0 for port 8 is handed back. Sync C of domain 1 then pairs, and its
 Follow_Ups go out on every other master port while B's job waits. Once port 8
@@ -932,9 +960,9 @@ yet moved the domain's generation in that cycle, so the context would
 otherwise be marked ready for a relay that is gone. Jobs started from it
 would be stale at once, and record jobs would leave their records *busy*. For
 example, the loader reloads Sync A's bank for a late report of A while Sync C
-is current, and its last word returns in the cycle where a Sync receipt
-timeout clears the domain. A's relay ends there, so the context stays not
-ready, and A's waiting port job leaves as stale.
+is current, and its last word returns in the cycle where a grandmaster change
+clears the domain. A's relay ends there, so the context stays not ready, and
+A's waiting port job leaves as stale.
 
 Reset
 -----
@@ -1021,21 +1049,29 @@ Verification
 
 The unit testbench (``dv/unit/sync``) has its own models of the ALU, of the
 peer-delay lookup and of ``wc_msg`` (random back-pressure, its own
-sequenceIds, reports after a random delay, a context RAM, the two receipt
-timers and the Sync interval timer of every port). A grandmaster model drives
+sequenceIds, reports after a random delay, a context RAM of 512 words, the two
+receipt timers and the Sync interval timer of every port). Like ``wc_msg``,
+the model keeps one Sync of a port and domain in flight, so a newer request
+replaces a Sync that waits behind it, and it frees the Sync's record when the
+report comes back, while the report may still wait for ``rpt_ready``. It
+queues the Follow_Ups of a port and domain two deep, hands a request back
+only when both places are taken, and builds each Follow_Up with the TLV
+fields of its own request. A grandmaster model drives
 the anchors and checks every originated Sync request against the ticks (one
 request per tick of the lowest eligible master port, mask, consecutive
 ``ref_id``) and every originated Follow_Up against the domain clock equation
 evaluated in 128-bit integers at the egress time that the ``wc_msg`` model
 recorded. The origin, correction and rate offset must match exactly on one of
 the anchors that were current between the Sync request and the Follow_Up, so
-a chain that mixed two anchors fails. It also checks the zero TLV in domain word 0, that
+a chain that mixed two anchors fails. It also checks the zero TLV fields in
+the origination's bank word 0 and in every originated Follow_Up, that
 no Follow_Up is offered after ``gm_self`` has fallen, the withdrawal at the
 fall, and that every reported Sync not cut off by a fall has exactly one
 Follow_Up. It checks every Follow_Up against the statement above in
 double-precision arithmetic within 1 ns, every Sync request and withdrawal,
-every servo sample, the Follow_Up information TLV word, all counter events and
-interrupts, and that every expected Follow_Up was sent exactly once. It also
+every servo sample, the Follow_Up information TLV fields and ``ref_id`` of
+every Follow_Up as it is built (those of its own upstream Follow_Up), all
+counter events and interrupts, and that every expected Follow_Up was sent exactly once. It also
 checks that ``rx_ready`` is high only with ``rx_valid`` and that a context
 request stays unchanged until ``ctx_ready``. The model of dispatch can withdraw
 an offer after four cycles and then drives random data on ``rx``, and the
@@ -1056,7 +1092,8 @@ against the domain clock at ``T(ref)`` on one anchor line, and the origin plus
 the completed correction against the domain time at the egress within 1 ns.
 Every transmit request must stay unchanged until ``tx_ready``, and a Follow_Up
 that is handed back must be offered again unchanged. The ``wc_msg`` model can
-hand back every Follow_Up of one port and domain. It sends a port of a one-step
+stall the Follow_Ups of one port with both places of a domain taken, so that
+every further Follow_Up of that port and domain is handed back. It sends a port of a one-step
 request two-step at once when its ``one_step_enable`` is clear as it takes the
 request, as ``wc_msg`` does, and reports each frame's twoStepFlag. A port must
 get a Follow_Up for every reported Sync that left two-step and none for one
@@ -1107,7 +1144,8 @@ slots and cycles named. Each test fails if its case was not reached.
      - reset in mid-traffic, a Sync offered in the first cycle after reset
    * - ``sync_withdraw``
      - Follow_Ups withdrawn while the loader drains, while another write holds the
-       context port, and with the write of word 0 raised and held, a one-step Sync
+       context port, and with the write of bank word 0 or of domain word 0
+       pending or raised and held, a one-step Sync
        withdrawn before its second look whose domain is cleared by a grandmaster
        change before it is offered again (its relay is withdrawn and the Sync is
        then discarded with ``RSN_FUP_LATE``), then relay rounds with withdrawals
@@ -1151,8 +1189,11 @@ slots and cycles named. Each test fails if its case was not reached.
        request was taken and sent one-step, and one set after the first look
        and sent two-step
    * - ``sync_reload_clear``
-     - a reload of a previous relay for a late report, whose last word returns
-       in the cycle where the Sync after the next is taken
+     - a reload of Sync A's bank for a late report of A while Sync C is
+       current, whose last word returns in the cycle where a grandmaster change
+       clears the domain. The port of the late report must get no Follow_Up for
+       A or C, and the test fails unless the reload ended in the cycle of the
+       clearing
    * - ``sync_prev_port_flap``
      - a port job of Sync B held in the ALU queue while its port goes down for
        four cycles and comes back, then Sync C taken while the job still
@@ -1180,11 +1221,36 @@ slots and cycles named. Each test fails if its case was not reached.
        carry the line in effect at the load, and no word of the grandmaster
        domain may be read
    * - ``sync_fup_hand_back``
-     - the Follow_Up of one of nine master ports handed back for 3,000 cycles,
-       its port reporting first and the others 400 cycles later. The other
-       eight Follow_Ups and a Sync request of another domain must be taken
-       during the hand-backs, and the held Follow_Up exactly once afterwards,
-       equal to its first offer
+     - the Follow_Up of one of nine master ports handed back for 3,000 cycles
+       behind two Follow_Ups of its port and domain that wait in the
+       ``wc_msg`` model, its port reporting first and the others 400 cycles
+       later. The other eight Follow_Ups and a Sync request of another domain
+       must be taken during the hand-backs, and the held Follow_Up exactly once
+       afterwards, equal to its first offer
+   * - ``sync_stall_others``
+     - port 8's Follow_Ups stalled with two of domain 0 waiting, so the
+       Follow_Up of Sync C for port 8 is handed back at every offer for longer
+       than the Follow_Up timeout. A relay of domain 1 and Sync D of domain 0
+       pair meanwhile, and every other master port must get their Follow_Ups
+       within 3,000 cycles. Port 8 must get C's and D's once its Follow_Ups
+       move again, each as it was handed back. Two rounds
+   * - ``sync_old_relay``
+     - port 9's report of Sync A held until after Syncs B and C have been
+       taken, with B paired in half of the rounds and replaced by C while held
+       in the others. Port 9's Sync B must wait in the ``wc_msg`` model and be
+       replaced, and port 9 must get exactly one Follow_Up of A, with A's
+       values, and one of C. Four rounds
+   * - ``sync_old_tlv``
+     - port 9's report of Sync A held until after Sync B has paired with other
+       Follow_Up information TLV fields. A's Follow_Up for port 9, built after
+       B's pairing, must carry A's fields, and the test fails unless at least
+       four of six rounds built it after that pairing
+   * - ``sync_report_wait``
+     - a Sync report held on ``rpt_valid`` while the job slots are busy, after
+       the ``wc_msg`` model has freed its record and let the port's next Sync
+       of the domain leave, with the domain's next upstream Sync offered
+       meanwhile. That Sync must not be taken while the report waits, and the
+       port must get a Follow_Up for every Sync it sent two-step
 
 Every test starts from random flop contents (two-state random start of
 ``wc_sync``). All tests pass on their listed seeds (``make test``). Before
