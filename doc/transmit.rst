@@ -57,12 +57,14 @@ is counted, and the source offers it again later.
      - once every load has answered or been given up
    * - ``wc_sync``, ``TXK_FOLLOW_UP``
      - lowest set bit of ``port_mask``
-     - writes ``body`` and ``ref_id`` to port-domain word 1 and sets the flag,
-       or, behind a pending Follow_Up of its port and domain, to the second
-       Follow_Up word of the port and domain. A request that finds both taken
-       is handed back at once (``sync_tx_retry``)
-     - when the context RAM write is granted, or in the cycle it arrives if it
-       is handed back
+     - writes ``body`` without its TLV fields, and ``ref_id``, to port-domain
+       word 1 and the body's ``tlv`` to the TLV word beside it, and sets the
+       flag. Behind a pending Follow_Up of its port and domain it writes them
+       to the second Follow_Up word of the port and domain and its TLV word
+       instead. A request that finds both taken is handed back at once
+       (``sync_tx_retry``)
+     - when the context RAM writes are granted, or in the cycle it arrives if
+       it is handed back
    * - ``wc_pdelay``, ``TXK_PDELAY_REQ``
      - lowest set bit, domain index 0
      - stores ``ref_id`` in port word 0 (read-modify-write), sets the flag
@@ -84,6 +86,12 @@ is counted, and the source offers it again later.
      - lowest set bit
      - nothing is sent, a discard with reason ``RSN_TYPE`` is counted
      - at once
+
+A Follow_Up body (``wc_tx_body_fup_t``, 336 bits) holds ``sequence_id`` in
+bits 15:0, ``rate_offset`` in 47:16, ``correction`` in 111:48, ``origin`` in
+191:112 and ``tlv`` in 335:192. It does not fit one context word with its
+``ref_id``, so bits 191:0 go to the body word and the TLV fields to a word of
+their own (see Context RAM).
 
 A Follow_Up, Pdelay, Announce or Signaling request for a port that is down is
 refused with reason ``RSN_LINK_DOWN``. ``wc_bmca`` has one request at a time,
@@ -147,13 +155,16 @@ builder or being built) is taken into the second Follow_Up word of the port
 and domain (``ctx_fup_queue_addr(p, d)``, see Context RAM). It becomes the
 pending one, with its own body, once the one before it has been picked and
 built, so the Follow_Ups of a port and domain leave in order, each with its
-own body. We need this because ``wc_sync`` may still owe a port the Follow_Ups
-of several relays of a domain, and each Sync sent two-step must get its own
-Follow_Up. For example, port 5 holds two Syncs of other domains in its slots
+own body and TLV fields. We need this because ``wc_sync`` may still owe a port
+the Follow_Ups of several relays of a domain, and each Sync sent two-step must
+get its own Follow_Up. For example, port 5 holds two Syncs of other domains in its slots
 while its MAC stalls. The Follow_Up of Sync A (domain 0) is pending when that
 of Sync B arrives, and B's request is taken into the second word. Once the MAC
 takes a frame, A's Follow_Up is picked first on the port (see Scheduling), and
-the port sends A's Follow_Up and then B's.
+the port sends A's Follow_Up and then B's. The ``msg_fup_queue`` unit test
+runs this case with each of the two words as the first place and a third
+request handed back, and takes the port down with two Follow_Ups waiting,
+which drops both.
 
 Only a request that finds both places taken is handed back, in the cycle it
 arrives (``sync_tx_ready`` and ``sync_tx_retry`` high together). ``wc_sync``
@@ -171,7 +182,8 @@ ports 0 to 3 report, and their Follow_Ups take the channel between F3's
 offers. That frees the job slots in which ``wc_sync`` takes Sync reports, so
 the report register drains, F0's report is taken and F1, F2 and F3 follow.
 Had F3 held the channel, no job slot would have come free and F0's report
-would never have been taken.
+would never have been taken. The ``msg_fup_report_wait`` unit test runs this
+example.
 
 A Sync request also withdraws the pending Syncs of its domain on ports outside
 its mask, counted as ``RSN_REPLACED``. We do this because the Sync ref_id is
@@ -415,15 +427,15 @@ Bodies start at byte 48.
    * - Follow_Up
      - 72-73
      - gmTimeBaseIndicator
-     - relay bank word 0, bits 15:0
+     - TLV word of the body, bits 15:0
    * - Follow_Up
      - 74-85
      - lastGmPhaseChange
-     - relay bank word 0, bits 111:16
+     - TLV word of the body, bits 111:16
    * - Follow_Up
      - 86-89
      - scaledLastGmFreqChange
-     - relay bank word 0, bits 143:112
+     - TLV word of the body, bits 143:112
    * - Pdelay_Req
      - 48-57, 58-67
      - originTimestamp, reserved
@@ -441,9 +453,15 @@ Bodies start at byte 48.
      - requestingPortIdentity
      - body ``requesting_port_id``
 
-The relay bank word 0 of a Follow_Up is ``ctx_relay_addr(d, bank, 0)``, with
-the ``bank`` of the request's body. ``wc_sync`` writes it at the pairing or
-origination of the relay, and it is read when the Follow_Up is built.
+The TLV word of a Follow_Up is the one beside the body word it is built from,
+``ctx_fup_tlv_addr(p, d, place)`` (see Context RAM). It is written from the
+request's ``tlv`` field when the request is taken, so every Follow_Up carries
+the fields that ``wc_sync`` sent with it, whatever pairings of the domain
+came in between. Domain word 0 and the relay banks of ``wc_sync`` are not
+read for a Follow_Up. The ``msg_fup_tlv`` unit test queues two Follow_Ups of
+one port and domain with different TLV fields behind a stalled MAC and
+rewrites domain word 0 between the requests, and each must carry its own
+fields.
 The offsets agree with the PTP dissector of Wireshark (``packet-ptp.c``:
 header offsets 0 to 33, bodies at 34, the 802.1AS Follow_Up information TLV at
 44 with its fields at 10, 14, 16 and 28). The dissector decodes that TLV only
@@ -863,6 +881,14 @@ reason ``RSN_NO_RECORD`` and its messageType, and raises
 ``irq_set[IRQ_NO_RECORD]``. Reports of all ports are taken by round robin, one
 at a time, each in two to three cycles.
 
+A matched report moves its record on at once and does not wait for the owner.
+The routed report waits in one register until ``sync_rpt_ready`` or
+``pdelay_rpt_ready``. So once its completion is in, a Sync record is free
+and the port's next Sync of the domain can be picked and leave the line
+while the report of the Sync before it still waits for ``wc_sync``, which
+takes no new Sync of that domain meanwhile (sync relay specification,
+Old-relay entries).
+
 The report flags are set by the transmit shim, which the port units
 specification describes with its one-step slot. A Sync reported with
 ``two_step``, ``one_step_done`` and ``fallback`` all clear left the shim marked
@@ -1008,11 +1034,14 @@ Context RAM
 One single-port RAM of 512 words of 256 bits, built from two 256 x 256
 macros. The address MSB selects the macro, and the read-data select is
 registered with the read. Addresses follow ``ctx_pd_addr``,
-``ctx_port_addr``, ``ctx_domain_addr``, ``ctx_relay_addr`` and
-``ctx_fup_queue_addr`` of ``wc_pkg``, and the domain timer words sit at
-224 + d. The lower half holds the port-domain, port and domain words, and the
-upper half the relay banks of ``wc_sync`` (256 to 383) and the second
-Follow_Up bodies (384 + {p, d}). Fields not listed are zero.
+``ctx_port_addr``, ``ctx_domain_addr``, ``ctx_relay_addr``,
+``ctx_fup_queue_addr`` and ``ctx_fup_tlv_addr`` of ``wc_pkg``, and the domain
+timer words sit at 224 + d. The lower half holds the port-domain, port and
+domain words. The upper half holds the relay banks of ``wc_sync`` (256 to
+383), the second Follow_Up bodies (384 + 4p + d) and the TLV words of the
+two Follow_Up places of each port and domain (424 + 40 x place + 4p + d,
+place 0 beside port-domain word 1 and place 1 beside the second Follow_Up
+body). Words 504 to 511 are not used. Fields not listed are zero.
 
 .. list-table::
    :header-rows: 1
@@ -1036,8 +1065,9 @@ Follow_Up bodies (384 + {p, d}). Fields not listed are zero.
      - 111:96, 112, 115:113
      - previous guard sequenceId, valid and epoch
    * - port-domain 1
-     - 195:0, 211:196
-     - Follow_Up request body, ref_id
+     - 191:0, ref_id above
+     - Follow_Up request body without its TLV fields (body bits 191:0), and
+       its ref_id
    * - port-domain 2
      - all
      - owned by ``wc_sync``
@@ -1079,11 +1109,15 @@ Follow_Up bodies (384 + {p, d}). Fields not listed are zero.
      - ref_id of the newest Sync request of domain d
    * - relay bank (256 + {d, bank, w})
      - all
-     - owned by ``wc_sync``. Word 0 holds the Follow_Up information TLV
-       fields of the bank's Follow_Ups
-   * - second Follow_Up (384 + {p, d})
-     - 195:0, 211:196
-     - Follow_Up request body, ref_id, queued behind port-domain word 1
+     - owned by ``wc_sync``, never read or written by ``wc_msg``
+   * - second Follow_Up (384 + 4p + d)
+     - 191:0, ref_id above
+     - as port-domain word 1, for the second place
+   * - Follow_Up TLV, place 0 (424 + 4p + d) and place 1 (464 + 4p + d)
+     - 143:0
+     - body ``tlv`` of the Follow_Up in port-domain word 1 or the second
+       Follow_Up word (gmTimeBaseIndicator 15:0, lastGmPhaseChange 111:16,
+       scaledLastGmFreqChange 143:112)
 
 The arbiter grants one access a cycle, in this order: the write of a
 read-modify-write (always the cycle after its read), the builder in mid-frame,
