@@ -74,9 +74,11 @@ gives each port its meanLinkDelay, neighborRateRatio and asCapable state
 slave port, asks for a Sync on every master port as soon as the Sync arrives,
 and computes each master port's Follow_Up correction once its egress timestamp
 and the upstream Follow_Up are both known (:doc:`sync_relay`). Each relay
-keeps its values in a bank of its own in the context RAM, so a Follow_Up whose
-Sync was reported late carries that Sync's values however many Syncs have
-followed it. In a domain where this system is grandmaster it originates the
+keeps its values in a bank of its own in the context RAM, and each Follow_Up
+request carries all that its frame needs, the Follow_Up information TLV
+fields included. A Follow_Up whose Sync was reported late, or that waits
+behind a stalled MAC, thus carries its own Sync's values however many Syncs
+have followed it, and one stalled port holds up only its own frames. In a domain where this system is grandmaster it originates the
 Syncs itself, with the domain time at egress in each Follow_Up.
 
 Transmit path
@@ -91,8 +93,9 @@ reports the raw timestamp with the frame's messageType, domain and sequenceId,
 which ``wc_msg`` matches to its records and hands to the owning unit
 (:doc:`transmit`). The context RAM has 512 words of 256 bits in two 256 x 256
 macros. The lower macro holds the 40 port-domain contexts with the port and
-domain words, and the upper one the relay banks of ``wc_sync`` and a second
-Follow_Up body per port and domain.
+domain words. The upper one holds the relay banks, which only ``wc_sync``
+uses, a second Follow_Up body per port and domain, and a word of TLV fields
+beside each of the two Follow_Up bodies.
 
 A one-step Sync needs its correctionField final when its last byte passes the
 shim, which is under 30 byte times after the start of frame. So the correction
