@@ -269,6 +269,19 @@ Requests that meet
        each Sync whose frame left with twoStepFlag set, unless the relay of
        that Sync ended first (the cases are listed in the sync relay
        specification, Syncs without a Follow_Up).
+   * - The MAC of one port holds the frames it has taken (its line stopped),
+       or holds ``tready`` low, while Syncs of one or more domains are relayed
+     - Only that port's frames wait. The other ports get their Syncs and
+       Follow_Ups without waiting for it, and the stall keeps no Sync of any
+       domain from pairing. On the held port a domain has at most one Sync
+       between the engine and the line, so a newer Sync replaces one that
+       waits behind it, counted as a Sync discard of the port with reason
+       ``RSN_REPLACED``. Each Sync that leaves the port with twoStepFlag set
+       gets exactly one Follow_Up after it, with that Sync's
+       preciseOriginTimestamp, correction and Follow_Up information TLV
+       fields, however many Syncs arrived upstream meanwhile, unless the
+       relay of that Sync ended first (as above). The Follow_Ups of a port
+       and domain leave in the order of their Syncs.
    * - ``LCLK_SNAP`` write and a read of ``LCLK_SEC_*`` in one cycle
      - The read returns the previous snapshot.
    * - Two increments of one counter in flight
