@@ -226,7 +226,9 @@ These faults were found by verification at the ports of ``wc_gptp``, after
 layout, not by a review of the plan. The relay of two consecutive Syncs
 (DR-17) changed the architecture of ``wc_sync``. A review of that change and
 of the transmit request changes (DR-18, DR-19, DR-24) found DR-25 to DR-27 and
-the role return of DR-19.
+the role return of DR-19. The relay banks and the two-deep Follow_Up queue of
+DR-28 to DR-30 changed the architecture of ``wc_sync`` and ``wc_msg`` again,
+and a review of that change found DR-31 to DR-33.
 
 .. list-table::
    :header-rows: 1
@@ -258,7 +260,8 @@ the role return of DR-19.
        relays, so ports lose its Follow_Up.
      - high
      - Two relays per domain, the current and the previous one, with banked
-       context words, and a Follow_Up guard of two entries.
+       context words, and a Follow_Up guard of two entries, later changed by
+       DR-29.
      - ``sync_next_sync``, ``sync_late_report``, ``sys_relay_next``
    * - DR-18
      - Two Syncs about 70 ns apart: one port sends the newer one twice and
@@ -307,7 +310,8 @@ the role return of DR-19.
      - A second Follow_Up request of one port and domain replaced the pending
        one, so the previous Sync's Follow_Up was lost behind a stalled MAC.
      - medium
-     - The request is handed back until the pending Follow_Up has been built.
+     - The request is handed back until the pending Follow_Up has been built,
+       later changed by DR-28.
      - ``msg_fup_wait``
    * - DR-27
      - A Follow_Up request held on ``sync_tx`` while the Follow_Up before it
@@ -320,7 +324,7 @@ the role return of DR-19.
        again.
      - ``msg_fup_report_wait``, ``sync_fup_hand_back``, ``sys_relay_stress``
    * - DR-25
-     - An originated Follow_Up of the previous relay, held by ``tx_ready``
+     - An originated Follow_Up of an older relay, held by ``tx_ready``
        across a grandmaster change, switched to the ``ref_id`` of the next
        origination while it was offered.
      - medium
@@ -329,8 +333,70 @@ the role return of DR-19.
      - ``sync_origin_prev_clear``
    * - DR-26
      - A port that went down and up while its port job waited got a Follow_Up
-       once the next Sync made that job's relay the previous one.
+       once the next Sync made that job's relay an older one.
      - medium
      - A port job goes stale when its port stops being an eligible master or
        its current record leaves *busy*.
      - ``sync_prev_port_flap``
+   * - DR-28
+     - One port's MAC stops with two Follow_Ups of domain 0 waiting for it.
+       The next Follow_Up for that port is handed back at every offer, and
+       the job offering it kept the loaded context, so no Sync of any domain
+       paired and the other ports got no Follow_Ups until the stall ended, or
+       none at all once the Follow_Up timeout abandoned the Sync.
+     - high
+     - ``wc_msg`` queues the Follow_Ups of a port and domain two deep and
+       hands back only a third. A handed-back job moves to a retry state
+       that does not use the loaded context, waits in its slot until its
+       relay is loaded again and then offers again.
+     - ``sync_stall_others``, ``sync_fup_hand_back``, ``msg_fup_queue``,
+       ``sys_fup_stall``
+   * - DR-29
+     - A port's MAC holds Sync A while Syncs B and C are taken. The previous
+       relay of A ended when C was taken, so A's late report found no relay
+       and the port never got A's Follow_Up.
+     - high
+     - Each relay has a relay bank of its own, 16 per domain, and each port
+       and domain an old-relay entry that keeps the bank and upstream
+       sequenceId of a Sync whose report is still owed, until the report
+       comes or the domain is cleared.
+     - ``sync_old_relay``, ``sys_relay_late``, ``sys_relay_late_replace``,
+       ``held_sync`` in ``chain_suite``
+   * - DR-30
+     - A Follow_Up of the previous relay built after the next Sync paired
+       took the Follow_Up information TLV fields from domain word 0, which
+       by then held those of the next Sync.
+     - medium
+     - The TLV fields travel in the Follow_Up request, from the loaded
+       context of the request's relay, and ``wc_msg`` keeps them beside the
+       request's body until the frame is built.
+     - ``sync_old_tlv``, ``msg_fup_tlv``, ``sys_relay_tlv``, ``held_sync`` in
+       ``chain_suite``
+   * - DR-31
+     - With the TLV fields read from word 0 of the request's relay bank when
+       the frame is built, a Follow_Up queued behind a stalled port can
+       outlive every reference of ``wc_sync`` to its bank. The bank then goes
+       to a new relay, and the Follow_Up leaves with that relay's fields.
+     - medium
+     - The fix of DR-30 as stated: the request carries the fields and
+       ``wc_msg`` reads no relay bank.
+     - ``msg_fup_tlv``, and the TLV check of every Follow_Up in the
+       ``wc_sync`` unit tests
+   * - DR-32
+     - ``wc_msg`` frees a Sync record when its report matches and then holds
+       the report until ``wc_sync`` takes it, so the port's next Sync can
+       leave meanwhile. A new Sync taken in that time drops the record of the
+       Sync that left, because the port's old-relay entry is still occupied,
+       and that Sync gets no Follow_Up.
+     - high
+     - ``wc_sync`` takes no new Sync of a domain while a Sync report of that
+       domain waits on ``rpt_valid``.
+     - ``sync_report_wait``
+   * - DR-33
+     - Ten old-relay entries of a grandmaster domain, three jobs, the loaded
+       context, the bank being loaded and the current relay can name all 16
+       banks, and the bank choice then finds none free.
+     - low
+     - The sequencer starts no new relay or clearing of the domain until a
+       bank is free, as for its other waits.
+     - none, the wait needs sixteen different banks named at once
