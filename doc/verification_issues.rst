@@ -50,9 +50,13 @@ Open items that are not test failures
 -------------------------------------
 
 - A Sync that follows a paired one waits with ``rx_ready`` low until the
-  paired Sync's terms are written and none of its egress records is stamped
-  (sync relay specification, Consecutive Syncs). That wait has not been
-  measured.
+  paired Sync's terms are written and none of its egress records is stamped,
+  and any Sync waits while a Sync report of its domain waits on ``rpt_valid``
+  for a job slot (sync relay specification, Consecutive Syncs). Neither wait
+  has been measured.
+- The sequencer's wait for a free relay bank is reached by no test. It needs
+  sixteen different banks named at once (sync relay specification, Relay
+  banks).
 - ``wc_sync`` drops a port's records in the cycle asCapable falls, and the
   role register follows a cycle later, so a Sync picked in that cycle gets no
   Follow_Up, like a frame picked just before a role change.
@@ -129,14 +133,14 @@ Open items that are not test failures
 - ``axis_cut`` runs alone in ``make test-long``. As a case of ``chain_suite``,
   on an earlier model, it failed on a Pdelay follow-up lost at its cut, which
   looks like the testbench's 1 us exclusion margin and is not traced.
-- With every module keeping its ports for the unit proofs, ``wc_msg`` has
-  2,109 flip-flops against its allocation of 2,000 and ``wc_sync`` 1,313
-  against 1,200 (``make synth``). ``wc_sync`` grew by 107 with the previous
-  relay of each domain (a sent bit per port and domain, and the upstream
-  sequenceId of the previous Sync per domain) and by 2 with the transmit
-  turn, and ``wc_msg`` by 40 with the leave mark of each port and domain.
-  Neither has been restructured to its allocation. The whole design stays
-  under 25,000.
+- ``wc_sync`` and ``wc_msg`` are over their flip-flop allocations of 1,200
+  and 2,000. ``wc_sync`` keeps an old-relay entry per port and domain in
+  flops (a valid bit, a four-bit bank and a 16-bit upstream sequenceId, 840
+  flip-flops in the product build), the Follow_Up information TLV fields in
+  its loaded context (144) and the transmit turn, and ``wc_msg`` the leave
+  mark and the second Follow_Up place of each port and domain. Neither has
+  been restructured to its allocation. The synthesis counts of this design,
+  and whether the whole design stays under 25,000, have not been taken yet.
 - The receive dispatch may withdraw an offer and make it again later. Two
   effects of that are specified and not tested. A one-step Sync is queued
   for relay at its first look, before it is taken, so if its port goes down
