@@ -251,9 +251,11 @@ Tests
        and each one it does not send is counted as replaced. Each Sync that
        left two-step gets exactly one Follow_Up with its sequenceId, domain,
        TLV, the origin of its own upstream Sync and its correction against
-       the residence at the pins. Only a Sync replaced before its Follow_Up,
-       or one whose report may have come after the Sync after the next was
-       taken, goes without. The slave port counts every frame, and each
+       the residence at the pins, unless it was replaced before its
+       Follow_Up. The check still also excuses a Sync whose report may have
+       come after the Sync after the next was taken, a case that now gets its
+       Follow_Up and that ``sys_relay_late`` checks. The slave port counts
+       every frame, and each
        replaced Sync and its late Follow_Up as discards. A round with a
        receive overflow on the slave port is judged by what was received
      - Sync relay: Pairing, Consecutive Syncs, Transmit side: Replacement and
@@ -311,6 +313,41 @@ Tests
        write and within a period of the recompute, and the edge after the last
        write follows one period later
      - Time I/O: Registers, Edge computation
+   * - ``sys_fup_stall``
+     - Domains 0, 1 and 2 with slave port 0 and master ports 1 to 9,
+       neighbors signaling gPTP-capable in domains 1 and 2, and the Follow_Up
+       timeout at -11 (``TIMEOUTS[23:16]``). Port 8's MAC holds its frames
+       while two Syncs of each domain pair, then sends, and its ``tready``
+       falls after the second Sync of domain 0 (B) with two frames other than
+       Follow_Ups in its slots, so A's Follow_Up waits as a flag and B's is
+       handed back for the whole stall.
+       Sync C of domain 0 and Syncs of domains 1 and 2 arrive during the
+       stall. Ports 1 to 7 and 9 must send every Follow_Up within 5 us of the
+       upstream one, and port 8 each of its own after the stall, all with
+       the origin, correction and TLV fields of their upstream Syncs. Five
+       rounds stall for 30 us with a Pdelay_Resp placed in port 8's other
+       slot at several offsets, and a last round stalls for 1.5 Follow_Up
+       timeouts. The test fails unless that round and one short round
+       reached the case
+     - Sync relay: Meeting requests, Transmit side: Replacement and
+       withdrawal, Interface: Requests that meet
+   * - ``sys_relay_late``, ``sys_relay_late_replace``
+     - Domain 0, two-step, port 9's MAC holding its frames from Sync A until
+       0.5 to 2.5 us after the Follow_Up of Sync C, with Sync B between them
+       paired, or lost upstream and replaced by C. Four rounds. Ports 1 to 8
+       send A, B and C, each paired one with its Follow_Up. Port 9 sends A
+       and C, each with its own Follow_Up and values, and counts B's Sync as
+       replaced, since it waited for A's record. No Follow_Up is discarded and no interrupt of a refused
+       Follow_Up, a report without record or a receipt timeout is raised
+     - Sync relay: Consecutive Syncs, Transmit side: Replacement and
+       withdrawal, Interface: Requests that meet
+   * - ``sys_relay_tlv``
+     - Domain 0, two-step, port 9's MAC holding Sync A until 0.2 to 2.2 us
+       after Sync B has paired with a Follow_Up whose gmTimeBaseIndicator,
+       lastGmPhaseChange and scaledLastGmFreqChange each differ from A's.
+       Four rounds. Port 9's Follow_Up of A must carry A's three fields, and
+       every other Follow_Up those of its own upstream Sync
+     - Sync relay: Follow_Up computation, Transmit side: Frames
 
 The relay corrections of ``sys_discards`` and ``sys_onestep`` are checked
 against the residence measured at the pins within 400 ns of LocalClock. Both
