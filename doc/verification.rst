@@ -88,6 +88,22 @@ port, nothing of domain 0 on a slave or disabled port, one Pdelay_Resp and one
 Pdelay_Resp_Follow_Up for every Pdelay_Req received, and no Follow_Up without a
 two-step Sync of the same sequenceId sent before it on that port.
 
+In every test, each two-step Sync at the pins must get its own Follow_Up.
+The only exceptions are those of the sync relay specification (Syncs without
+a Follow_Up): an upstream Sync that never paired (its Follow_Up lost, or the
+Sync replaced while held), an upstream Follow_Up that came within one timer
+tick of the Follow_Up timeout, and a port that a case leaves out for a
+clearing, a role change or a reset. A port whose MAC holds a Sync may leave
+out the upstream Syncs that arrive meanwhile, because a newer Sync replaces
+one that waits there, and a case names that span. An upstream Follow_Up pairs
+only while its Sync is the newest of its domain from that port. A relayed
+Sync is matched to the newest upstream Sync of its domain received before it
+was first offered to its MAC, which the testbench reads from the stream
+beats, so a Sync that a MAC held while newer ones arrived keeps its own
+upstream. Every relayed Follow_Up and one-step Sync must carry the
+gmTimeBaseIndicator, lastGmPhaseChange and scaledLastGmFreqChange of that
+upstream Sync, and the grandmaster node can change them at every Sync.
+
 The model follows the one-step receive rule of the sync relay specification
 (One-step receive). A one-step Sync from the slave port whose sequenceId equals
 that of the domain's held one-step Sync is a second look at that Sync, so it
@@ -211,7 +227,9 @@ Every emitted gPTP frame is also dumped with the fields the testbench expects.
 ``check_pcap.py`` writes the pcap with Scapy, runs ``tshark -T json`` and fails
 when tshark is missing, a frame is not decoded as PTP, is malformed or has an
 expert error, or a field differs. Relayed Follow_Ups carry the model's range
-for ``ptp.v2.correction.ns`` and ``ptp.as.fu.cumulativeScaledRateOffset``.
+for ``ptp.v2.correction.ns`` and ``ptp.as.fu.cumulativeScaledRateOffset``,
+and their upstream Sync's ``ptp.as.fu.gmTimeBaseIndicator`` and
+``ptp.as.fu.scaledLastGmFreqChange``.
 Each test runs the checker at its end and prints ``TEST PASSED`` only when it
 passed.
 
@@ -366,6 +384,15 @@ roles of port 8, and each of them can run alone.
      - Every MAC completes ``sent`` when it takes ``tlast``, before the
        timestamp report. No Follow_Up or t1 may be lost.
      - R2-3
+   * - ``held_sync``
+     - The grandmaster changes its Follow_Up information TLV fields at every
+       Sync while the MAC of A's port 9 or 4 holds its frames across two or
+       three Syncs, with its line stopped or ``tready`` low, and then lets them
+       go once the last upstream Follow_Up has paired at A. The port must send
+       exactly two Syncs for the ones it held, the first and the newest, each
+       with its own Follow_Up carrying its own upstream Sync's values and TLV
+       fields. Four rounds (eight in the long form)
+     - DR-29, DR-30
    * - ``domain0_off``
      - Domain 0 disabled, domains 1 to 3 enabled. Peer delay must reach
        asCapable on every port and the grandmaster's domain-0 Syncs must not be
