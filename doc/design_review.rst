@@ -363,7 +363,7 @@ and a review of that change found DR-31 to DR-33.
      - ``sync_old_relay``, ``sys_relay_late``, ``sys_relay_late_replace``,
        ``held_sync`` in ``chain_suite``
    * - DR-30
-     - A Follow_Up of the previous relay built after the next Sync paired
+     - A Follow_Up of the Sync before, built after the next Sync paired,
        took the Follow_Up information TLV fields from domain word 0, which
        by then held those of the next Sync.
      - medium
