@@ -367,6 +367,8 @@ module wc_gptp
   wc_tx_req_t sync_tx;
   logic sync_tx_ready;
   logic sync_tx_retry;
+  logic sync_replace_valid;
+  logic [NP-1:0] sync_replace_ports;
   logic pdelay_tx_valid;
   wc_tx_req_t pdelay_tx;
   logic pdelay_tx_ready;
@@ -456,6 +458,8 @@ module wc_gptp
       .tx              (sync_tx),
       .tx_ready        (sync_tx_ready),
       .tx_retry        (sync_tx_retry),
+      .tx_replace_valid(sync_replace_valid),
+      .tx_replace_ports(sync_replace_ports),
       .rpt_valid       (sync_rpt_valid),
       .rpt             (tx_rpt),
       .rpt_ready       (sync_rpt_ready),
@@ -552,6 +556,8 @@ module wc_gptp
       .sync_tx           (sync_tx),
       .sync_tx_ready     (sync_tx_ready),
       .sync_tx_retry     (sync_tx_retry),
+      .sync_replace_valid(sync_replace_valid),
+      .sync_replace_ports(sync_replace_ports),
       .pdelay_tx_valid   (pdelay_tx_valid),
       .pdelay_tx         (pdelay_tx),
       .pdelay_tx_ready   (pdelay_tx_ready),

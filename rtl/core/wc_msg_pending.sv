@@ -31,6 +31,8 @@ module wc_msg_pending
     input  tx_req_t                                sync_tx,
     output logic                                   sync_tx_ready,
     output logic                                   sync_tx_retry,
+    output logic                                   sync_replace_valid,
+    output logic     [        NP-1:0]              sync_replace_ports,
     input  logic                                   pdelay_tx_valid,
     input  tx_req_t                                pdelay_tx,
     output logic                                   pdelay_tx_ready,
@@ -286,6 +288,11 @@ module wc_msg_pending
 
   assign sync_tx_ready = sync_accept || sync_hand_back;
   assign sync_tx_retry = sync_hand_back;
+
+  // Pending Syncs that a newer Sync request of the domain replaces, for
+  // wc_sync, whose record of such a Sync can then never be reported
+  assign sync_replace_valid = sync_apply && !sync_tx.cancel && sync_event != '0;
+  assign sync_replace_ports = sync_event;
 
   // A Sync request is applied to the flags when it is taken, or for a
   // one-step Sync when its loads start. wc_msg_slots hears of every port

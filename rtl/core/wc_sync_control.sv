@@ -26,6 +26,13 @@ module wc_sync_control
     input logic         [       ND-1:0] gm_self,
     input logic                         anchor_valid   [ND],
 
+    // Sync requests taken by wc_msg, and the pending Syncs they replace there
+    input logic                request_taken,
+    input logic [DOMAIN_W-1:0] request_domain,
+    input logic [        15:0] request_ref_id,
+    input logic                replace_valid,
+    input logic [      NP-1:0] replace_ports,
+
     input  logic       rx_valid,
     // Waiver: header fields that dispatch has already checked are not used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -458,6 +465,11 @@ module wc_sync_control
       .rpt_port            (rpt_port),
       .rpt_domain          (rpt_domain),
       .rpt_ref_id          (rpt.ref_id),
+      .request_taken       (request_taken),
+      .request_domain      (request_domain),
+      .request_ref_id      (request_ref_id),
+      .replace_valid       (replace_valid),
+      .replace_ports       (replace_ports),
       .record_start        (record_start),
       .record_port         (record_port),
       .prepare_start       (prepare_start),

@@ -49,6 +49,11 @@ module wc_sync_domains
     input logic [   PORT_W-1:0] rpt_port,
     input logic [ DOMAIN_W-1:0] rpt_domain,
     input logic [         15:0] rpt_ref_id,
+    input logic                 request_taken,
+    input logic [ DOMAIN_W-1:0] request_domain,
+    input logic [         15:0] request_ref_id,
+    input logic                 replace_valid,
+    input logic [       NP-1:0] replace_ports,
     input logic                 record_start,
     input logic                 prepare_start,
     input logic [   PORT_W-1:0] record_port,
@@ -107,6 +112,7 @@ module wc_sync_domains
   logic              old_valid   [NP][ND];
   logic [ GEN_W-1:0] old_bank    [NP][ND];
   logic [      15:0] old_sequence[NP][ND];
+  logic [      15:0] last_request[ND];
   logic              slave_found [ND];
   logic [PORT_W-1:0] first_master[ND];
 
@@ -219,6 +225,7 @@ module wc_sync_domains
           pd_state[p][d]  <= PD_IDLE;
           old_valid[p][d] <= 1'b0;
         end
+        last_request[d] <= '0;
       end
     end else begin
       irq_set <= '0;
@@ -253,10 +260,25 @@ module wc_sync_domains
 
       // A report takes a sent record, which no job update above touches. It
       // comes after them because the report path from wc_msg is the long one.
+      // A report of the current relay also ends the port's old entry, since
+      // wc_msg sends the Syncs of a port and domain in order.
       if (report_taken && report_old) begin
         old_valid[rpt_port][rpt_domain] <= 1'b0;
       end else if (report_taken) begin
         pd_state[rpt_port][rpt_domain] <= report_ends ? PD_IDLE : PD_BUSY;
+        old_valid[rpt_port][rpt_domain] <= 1'b0;
+      end
+
+      // A Sync of an old relay that wc_msg replaced while it was still pending
+      // never leaves, so its entry ends. Pending Syncs of a domain always
+      // belong to the domain's last Sync request before the replacing one.
+      if (request_taken) last_request[request_domain] <= request_ref_id;
+      if (replace_valid) begin
+        for (int p = 0; p < NP; p++) begin
+          if (replace_ports[p] && old_sequence[p][request_domain] == last_request[request_domain]) begin
+            old_valid[p][request_domain] <= 1'b0;
+          end
+        end
       end
 
       // A port that stops being an eligible master drops only its own record

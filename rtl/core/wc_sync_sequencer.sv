@@ -124,12 +124,18 @@ module wc_sync_sequencer
   // stamped, being written or waiting to be read, because the next Sync's
   // records use the same words. An origination writes its bank word 0 after
   // the Sync is taken, so it counts as written with the ingress time.
+  //
+  // The shift also waits until wc_msg has taken the domain's last Sync
+  // request. Its replacements of pending Syncs then have ended the old entries
+  // of Syncs that never left, so an entry that the shift finds full belongs to
+  // a Sync in flight.
   logic shift_wait[ND];
 
   always_comb begin
     for (int d = 0; d < ND; d++) begin
       shift_wait[d] = sync_state[d] == SS_PAIRED &&
-          (!relay_ok[d] || !ingress_ok[d] || stamped_any[d] || domain_stamping[d]);
+          (!relay_ok[d] || !ingress_ok[d] || stamped_any[d] || domain_stamping[d] ||
+           request_waiting[d]);
     end
   end
 
