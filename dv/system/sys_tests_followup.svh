@@ -300,6 +300,98 @@ task automatic fup_check_port(input int m, input bit prompt, input string what);
                                what, m, fup_wire[m][f].seq, fup_wire[m][f].domain));
 endtask
 
+// Port m after its MAC stalled. A pending Sync there may be replaced by the next Sync request of
+// its domain, so each Sync on the wire is matched to the upstream Sync that its Follow_Up's origin
+// names. Every expected relay must get a Follow_Up, and the relays that never left are returned
+// in missing for the port's discard counter.
+task automatic fup_check_stalled(input int m, input string what, output int missing);
+  bit used[$];
+  missing = 0;
+  for (int i = 0; i < fup_wire[m].size(); i++) used.push_back(1'b0);
+
+  for (int d = 0; d < ND; d++) begin
+    bit relayed[$];
+    int last;
+    foreach (fup_expect_key[m][d][k]) begin
+      relayed.push_back(1'b0);
+      check(fup_expect_fup[m][d][k], $sformatf(
+            "%s: port %0d: upstream Sync %0d expects no Follow_Up, which the stalled port check cannot match",
+            what, m, fup_expect_key[m][d][k]));
+    end
+    last = -1;
+
+    foreach (fup_wire[m][s]) begin
+      fup_frame_t sync;
+      int count;
+      if (fup_wire[m][s].msg_type != MSG_SYNC || fup_wire[m][s].domain != fup_number(d)) continue;
+      sync = fup_wire[m][s];
+      check(sync.flags[9], $sformatf("%s: port %0d Sync %0d of domain %0d left with flags %h",
+                                     what, m, sync.seq, sync.domain, sync.flags));
+      count = 0;
+      for (int f = s + 1; f < fup_wire[m].size(); f++) begin
+        fup_frame_t frame;
+        int key;
+        int index;
+        frame = fup_wire[m][f];
+        if (frame.msg_type != MSG_FOLLOW_UP || frame.domain != sync.domain || frame.seq != sync.seq)
+          continue;
+        used[f] = 1'b1;
+        count++;
+        if (count > 1) continue;
+
+        // Upstream Sync named by the origin
+        key = int'(frame.origin[31:0] - UPSTREAM_ORIGIN[31:0]);
+        index = -1;
+        foreach (fup_expect_key[m][d][k]) if (fup_expect_key[m][d][k] == key) index = k;
+        if (frame.origin[79:32] != UPSTREAM_ORIGIN[79:32] || index < 0) begin
+          check(1'b0, $sformatf(
+                "%s: port %0d Follow_Up %0d of domain %0d carries origin %h, which names no upstream Sync of the domain in this round",
+                what, m, frame.seq, frame.domain, frame.origin));
+          continue;
+        end
+        check(index > last, $sformatf(
+              "%s: port %0d Follow_Up %0d of domain %0d names upstream Sync %0d, not later than that of the Sync before",
+              what, m, frame.seq, frame.domain, key));
+        if (index > last) last = index;
+        relayed[index] = 1'b1;
+
+        check(frame.length == 16'd76 && frame.tlv_type == 16'h0003 && frame.tlv_length == 16'd28 &&
+              frame.tlv_org == 48'h0080_C200_0001, $sformatf(
+              "%s: port %0d Follow_Up %0d length %0d TLV %h/%0d/%h", what, m, frame.seq,
+              frame.length, frame.tlv_type, frame.tlv_length, frame.tlv_org));
+        check(frame.base_indicator == fup_up_base[key] && frame.phase_change == fup_up_phase[key] &&
+              frame.freq_change == fup_up_freq[key], $sformatf(
+              "%s: port %0d Follow_Up %0d of upstream Sync %0d carries gmTimeBaseIndicator %h, lastGmPhaseChange %h, scaledLastGmFreqChange %h (those of upstream Sync %0d), expected %h, %h, %h",
+              what, m, frame.seq, key, frame.base_indicator, frame.phase_change, frame.freq_change,
+              fup_values_owner(frame.base_indicator, frame.phase_change, frame.freq_change),
+              fup_up_base[key], fup_up_phase[key], fup_up_freq[key]));
+        check(real'($signed(frame.rate_offset)) < FUP_RATE_LIMIT &&
+              real'($signed(frame.rate_offset)) > -FUP_RATE_LIMIT, $sformatf(
+              "%s: port %0d Follow_Up %0d cumulativeScaledRateOffset %0d", what, m, frame.seq,
+              $signed(frame.rate_offset)));
+        check_correction(frame.correction, fup_up_sfd[key], sync.sfd, $sformatf(
+                         "%s: port %0d Follow_Up %0d of upstream Sync %0d", what, m, frame.seq, key));
+      end
+      check(count == 1, $sformatf("%s: port %0d Sync %0d of domain %0d got %0d Follow_Ups, expected 1",
+                                  what, m, sync.seq, sync.domain, count));
+    end
+
+    // A Sync is replaced only by a later request of its domain, so the last one must leave
+    foreach (relayed[k]) begin
+      if (relayed[k]) continue;
+      missing++;
+      check(k + 1 < relayed.size(), $sformatf(
+            "%s: port %0d: upstream Sync %0d, the last of domain %0d, was never relayed with a Follow_Up",
+            what, m, fup_expect_key[m][d][k], fup_number(d)));
+    end
+  end
+
+  foreach (fup_wire[m][f])
+    if (fup_wire[m][f].msg_type == MSG_FOLLOW_UP)
+      check(used[f], $sformatf("%s: port %0d Follow_Up %0d of domain %0d follows no Sync it names",
+                               what, m, fup_wire[m][f].seq, fup_wire[m][f].domain));
+endtask
+
 // Sync and Follow_Up discard counters of every port
 task automatic fup_discards(output int syncs[NP], output int follow_ups[NP]);
   logic [31:0] data;
@@ -461,7 +553,6 @@ task automatic fup_stall_round(input int round, input real resp_latency, input r
   int tlasts_at_release;
   int stream_from;
   int held[$];
-  logic [31:0] replaced;
   real lead;
   realtime stall_end;
   realtime waited;
@@ -580,18 +671,13 @@ task automatic fup_stall_round(input int round, input real resp_latency, input r
            held.size() > 0 ? fup_tlast_tag[held[0]] : 8'hXX,
            held.size() > 1 ? fup_tlast_tag[held[1]] : 8'hXX, reached ? "reached" : "not reached");
 
-  // S2' of port 8 waits for its record behind the stall unless it got a slot, and D2 then
-  // replaces it there
+  // Port 8's relays that never left must each be counted as replaced
   foreach (sync_expected[p]) sync_expected[p] = 0;
-  wait_counters_idle();
-  counter_read(24 * FUP_STALLED + 16, replaced);
-  if (replaced == 32'(syncs_before[FUP_STALLED] + 1)) begin
-    fup_expect_key[FUP_STALLED][2].delete(1);
-    fup_expect_fup[FUP_STALLED][2].delete(1);
-    sync_expected[FUP_STALLED] = 1;
+  for (int m = 0; m < NP; m++) begin
+    if (!FUP_MASTERS[m]) continue;
+    if (m == FUP_STALLED) fup_check_stalled(m, what, sync_expected[m]);
+    else fup_check_port(m, 1'b1, what);
   end
-  for (int m = 0; m < NP; m++)
-    if (FUP_MASTERS[m]) fup_check_port(m, m != FUP_STALLED, what);
   fup_check_discards(syncs_before, fups_before, sync_expected, what);
   fup_check_irq(what);
   #5000;
