@@ -40,8 +40,9 @@ request and response structs are type parameters (``alu_req_t``,
      - Sync and Follow_Up of domain index ``rx.domain``. ``rx_ready`` is low while the
        message waits for a free job slot, queue space, the ingress conversion of its
        Sync, the context loader, the hand-over of a paired Sync, a Sync report of
-       its domain on ``rpt_valid`` or a free relay bank (see Consecutive Syncs),
-       and when a one-step Sync is looked at the first time. It is high only in
+       its domain on ``rpt_valid``, a Sync request of its domain that ``wc_msg``
+       has not yet taken, or a free relay bank (see Consecutive Syncs), and
+       when a one-step Sync is looked at the first time. It is high only in
        a cycle where ``rx_valid`` is high.
    * - ``tmr_valid``, ``tmr``
      - ``TMR_SYNC_RX_TIMEOUT`` and ``TMR_FUP_TIMEOUT`` events, matched by domain,
@@ -54,9 +55,17 @@ request and response structs are type parameters (``alu_req_t``,
    * - ``tx_retry``
      - High with ``tx_ready`` when ``wc_msg`` hands a Follow_Up back. The job
        keeps it and offers it again unchanged (see Meeting requests).
+   * - ``tx_replace_valid``, ``tx_replace_ports``
+     - From ``wc_msg``, high for one cycle when a Sync request (``cancel`` = 0)
+       is applied there, with a bit set for every port whose pending Sync of the
+       request's domain it replaces or withdraws. A two-step request is applied
+       when it is taken, a one-step request when its slot loads start. Used to
+       end old-relay entries (see Old-relay entries).
    * - ``rpt_*``
      - Egress reports of relayed Syncs, each with ``two_step``, the twoStepFlag
        with which the frame left. Reports of other kinds are taken and ignored.
+       ``rpt_ready`` is low for a Sync report while a Sync request of its
+       domain waits to be taken (see Old-relay entries).
    * - ``alu_*``
      - The Sync relay channel of ``wc_alu``. The tag is ``{operation[3:0], job[3:0]}``.
    * - ``os_alu_*``
@@ -173,40 +182,82 @@ Old-relay entries
 Besides its record of the current relay (see Relay records), each port and
 domain has one *old-relay entry*: a valid bit, the bank of the relay and its
 upstream sequenceId. When a Sync is taken while the held Sync is paired, and
-at each origination, a port whose current record is *sent* moves it into
-its entry if the entry is empty. If the entry already holds an older relay,
-that relay's Sync is still in flight in ``wc_msg``, which keeps one Sync of a
-port and domain in flight, and the Sync of the current record still waits
-behind it there. The new Sync request replaces that waiting Sync, so the
-entry is kept and the current record is dropped. A *busy* record is held by a
-running port job, which simply goes on under its own bank.
+at each origination, a port whose current record is *sent* moves it into its
+entry if the entry is empty. We call this the shift. If the entry already
+holds an older relay, that relay's Sync is still in flight in ``wc_msg``,
+which keeps one Sync of a port and domain in flight, and the Sync of the
+current record still waits behind it there as a pending flag. The new Sync
+request replaces that flag, so the entry is kept and the current record is
+dropped. A *busy* record is held by a running port job, which simply goes on
+under its own bank.
 
 A report whose port record is *sent* and whose ``ref_id`` equals the held
-sequenceId goes to the current relay, as under Normal operation. Otherwise,
-if the port's entry is valid and its sequenceId equals the ``ref_id``, the
-report starts a port job of the entry's bank and the entry is emptied. Any
-other report is ignored.
+sequenceId goes to the current relay, as under Normal operation, and also
+empties the port's entry. The Syncs of a port and domain leave in order, so
+once a newer Sync has reported, the entry's Sync has either reported already
+or never left. Otherwise, if the port's entry is valid and its sequenceId
+equals the ``ref_id``, the report starts a port job of the entry's bank and
+the entry is emptied. Any other report is ignored.
 
-Dropping the current record behind an occupied entry relies on its Sync
-still waiting in ``wc_msg``. But ``wc_msg`` frees a Sync record as soon as its
-report matches, and then holds the routed report in one register until we
-take it, which may wait for a job slot. In that time the port's next
-Sync can leave the line. The sequencer therefore takes no new Sync of a
-domain while a Sync report of that domain waits on ``rpt_valid``. For
-example, port 9's entry holds Sync A and its record holds Sync B, which waits
-in ``wc_msg`` behind A. A's report matches, so B may leave the line, but all
-three job slots are busy and A's report waits there. If Sync C were taken now,
-B's record would be dropped and port 9 would get no Follow_Up for B. Instead
-C waits until A's report is taken, which empties the entry, and C then moves
-B into it.
+A record is *sent* from the cycle its Sync request is queued, so the Sync that
+a shift moves into an empty entry may still be a pending flag in ``wc_msg``,
+for example behind the record of the Sync before it, which still waits for
+its completion. If the next Sync request replaces that flag, the Sync never
+leaves and its entry would wait for a report forever. ``wc_msg`` therefore
+names, on ``tx_replace_ports``, every port whose pending Sync a request
+replaces or withdraws. A pending Sync of a domain always belongs to the last
+Sync request of the domain before the replacing one, so the entry of a named
+port ends when its sequenceId equals the ``ref_id`` of the domain's last Sync
+request that ``wc_msg`` took before the replacing one.
 
-An entry survives the replacement or abandonment of the held Sync and a
-Follow_Up timeout. A clearing of the domain (Sync receipt timeout,
-slave-port or grandmaster change, ``gm_self`` falling) ends every relay of
-the domain and empties all its entries, and a port that stops being an
-eligible master empties its own. Only a paired Sync or an origination leaves
-entries behind. A held Sync that a new one replaces is abandoned as before
-(see Pairing).
+For example, port 4's entry holds Sync A and its record holds the paired
+Sync B, which waits in ``wc_msg`` behind A. A's report is taken and the entry
+empties, but A's record in ``wc_msg`` still waits for a slow completion, so B
+stays a flag. Sync C is taken and the shift moves port 4's record of B into
+the empty entry. C's request replaces B's flag (counted ``RSN_REPLACED``) and
+names port 4, and B's entry ends. When Sync D is taken, port 4's entry is
+empty, C's record moves into it, and C, which did leave, gets its Follow_Up
+when its report returns. Had B's entry stayed, D's shift would have found it
+full and dropped the record of C.
+
+Dropping the current record at a full entry is correct only if the entry's
+Sync is in flight and the current record's Sync is still a flag when the new
+request reaches ``wc_msg``. These rules make it so:
+
+- The shift waits while a Sync request or withdrawal of the domain is still
+  to be taken by ``wc_msg``, the request of a one-step prepare of the domain
+  that waits or runs included. The replacements of those requests have then
+  ended the entries of Syncs that never left, so an entry that the shift
+  finds full belongs to a Sync in flight.
+- ``wc_msg`` keeps a Sync record taken until we take its routed report,
+  matched or dropped (transmit specification, Records), so the port's next
+  Sync of the domain cannot be picked before we have that report.
+- We take no Sync report of a domain, dropped ones included, while a Sync
+  request or withdrawal of the domain waits in the transmit queue or is
+  offered on ``tx_*``, or while a one-step prepare of the domain waits or
+  runs. The request of the new Sync therefore reaches ``wc_msg`` while the
+  entry's Sync still holds its record there.
+- The shift also waits while a Sync report of the domain waits on
+  ``rpt_valid``. The two holds above would keep that case safe on their own.
+
+None of these waits can close a loop, because ``wc_msg`` takes a Sync
+request, and a prepare runs, without waiting for any report. For example, port 9's entry
+holds Sync A and its record holds Sync B, a flag behind A in ``wc_msg``. Sync
+C is taken, and the shift drops port 9's record of B. Had we taken A's report
+before C's request reached ``wc_msg``, A's record would have been freed, B
+picked and sent, and B would have had no Follow_Up. Instead A's report waits
+until C's request is taken, which replaces B, and then starts A's Follow_Up
+job.
+
+An entry ends when its report is taken, when a report of the port's current
+relay is taken, and when ``wc_msg`` replaces or withdraws its pending Sync. A
+clearing of the domain (Sync receipt timeout, slave-port or grandmaster
+change, ``gm_self`` falling) ends every relay of the domain and empties all
+its entries, and a port that stops being an eligible master empties its own.
+Otherwise an entry survives the replacement or abandonment of the held Sync
+and a Follow_Up timeout. Only a paired Sync or an origination leaves entries
+behind. A held Sync that a new one replaces is abandoned as before (see
+Pairing).
 
 No relay other than the current one ever has a stamped record, because every
 relay stamps into the same egress record word of a port. The sequencer
@@ -217,8 +268,8 @@ terms. From then on, a port job whose relay is not the loaded one waits in
 its slot without stamping, and the loader reloads the two words of that
 relay's bank for it (see Meeting requests).
 
-A one-step prepare of the relay that stops being current ends without a
-request, and the records that waited for it become idle, as at any clearing
+Because the shift waits for the domain's one-step prepare and its request, a
+prepare ends while its relay is current, with its request or at a clearing
 (see One-step transmit). The Follow_Up guard of ``wc_msg`` takes the
 Follow_Up of either of the last two Syncs that a port sent two-step in a
 domain (see the transmit specification, Follow_Up guard).
@@ -447,8 +498,8 @@ A prepare ends without a request in these cases, and the records still
 waiting for it become idle, so those ports get neither a one-step Sync nor a
 Follow_Up:
 
-- its domain is cleared (new Sync, timeout, slave-port or grandmaster change,
-  ``gm_self`` falling) before the request is shown on ``tx``. A prepare that
+- its domain is cleared (Sync receipt timeout, slave-port or grandmaster
+  change, ``gm_self`` falling) before the request is shown on ``tx``. A prepare that
   waits for ``r`` or ``base`` leaves at once, and one with products in the ALU
   leaves when they have returned. This includes a request that waits behind a
   queued Sync request or withdrawal, so no slot is loaded after the withdrawal
@@ -918,7 +969,9 @@ Follow_Ups of the job slots in slot order from a turn. A request is held until
 the upstream fields of a relayed Follow_Up (origin and TLV fields), come from
 the loaded context of the job's relay, which the loader does not change while
 a job offers a request. When the queue is full, the sequencer stops taking messages and
-events until it drains. Timer events and ``gm_change`` pulses are latched per
+events until it drains. A Sync report of a domain waits while a Sync request
+or withdrawal of the domain is queued or offered, or a one-step prepare of the
+domain waits or runs (see Old-relay entries). Timer events and ``gm_change`` pulses are latched per
 domain while the sequencer waits.
 
 ``wc_msg`` hands a Follow_Up back when two Follow_Ups of the same port and
@@ -1052,8 +1105,8 @@ peer-delay lookup and of ``wc_msg`` (random back-pressure, its own
 sequenceIds, reports after a random delay, a context RAM of 512 words, the two
 receipt timers and the Sync interval timer of every port). Like ``wc_msg``,
 the model keeps one Sync of a port and domain in flight, so a newer request
-replaces a Sync that waits behind it, and it frees the Sync's record when the
-report comes back, while the report may still wait for ``rpt_ready``. It
+replaces a Sync that waits behind it, and it frees the Sync's record only when
+its report is taken (a test may have it freed when the report is raised). It
 queues the Follow_Ups of a port and domain two deep, hands a request back
 only when both places are taken, and builds each Follow_Up with the TLV
 fields of its own request. A grandmaster model drives
@@ -1246,11 +1299,18 @@ slots and cycles named. Each test fails if its case was not reached.
        B's pairing, must carry A's fields, and the test fails unless at least
        four of six rounds built it after that pairing
    * - ``sync_report_wait``
-     - a Sync report held on ``rpt_valid`` while the job slots are busy, after
-       the ``wc_msg`` model has freed its record and let the port's next Sync
-       of the domain leave, with the domain's next upstream Sync offered
-       meanwhile. That Sync must not be taken while the report waits, and the
-       port must get a Follow_Up for every Sync it sent two-step
+     - a Sync report held on ``rpt_valid`` while the job slots are busy, with
+       the ``wc_msg`` model set to free its record when the report is raised
+       and let the port's next Sync of the domain leave, and the domain's next
+       upstream Sync offered meanwhile. That Sync must not be taken while the
+       report waits, and the port must get a Follow_Up for every Sync it sent
+       two-step
+   * - ``sync_report_race``
+     - port 9's entry holding Sync A and its Sync B waiting behind A in the
+       ``wc_msg`` model, Sync C taken, then ``tx_ready`` held low for 60
+       cycles while A's report is raised. B must either leave with its
+       Follow_Up or be replaced by C, and A and C must get theirs. Four
+       rounds
 
 Every test starts from random flop contents (two-state random start of
 ``wc_sync``). All tests pass on their listed seeds (``make test``). Before
