@@ -196,6 +196,15 @@ picked frame is never withdrawn. No Sync flag is picked while a Sync request
 of its domain is held, so a pick never meets a withdrawal or replacement of
 the same flag.
 
+In the cycle a Sync request with ``cancel`` = 0 is applied to the flags (at
+its take for a two-step request, when the slot loads start for a one-step
+one), ``sync_replace_valid`` is high if the request replaces or withdraws any
+pending Sync of its domain, and ``sync_replace_ports`` has a bit set for each
+such port. These are the ports counted with ``RSN_REPLACED`` for the request.
+A withdrawal with ``cancel`` set raises neither signal. ``wc_sync`` uses them to
+forget a Sync that will never leave (sync relay specification, Old-relay
+entries).
+
 A Sync is only sent on a master port of its domain (``port_role``). A Sync
 flag that is pending in a cycle when its port is not ``ROLE_MASTER`` of the
 domain is marked as left, and it is never picked after that, even if the role
@@ -838,13 +847,17 @@ the newest Pdelay_Req request.
      - waiting for report
      - dropped-to-announce (Sync, Pdelay_Req, Pdelay_Resp), else free
    * - waiting for report
-     - free
+     - free, or held for the report (Sync)
      - no change
      - no change
    * - waiting for completion
      - no change
-     - free
-     - free
+     - free, or held for the report (Sync)
+     - free, or held for the report (Sync)
+   * - held for the report (Sync)
+     - no change
+     - no change
+     - no change
 
 A record is released only after both the report and a 'sent' completion have
 arrived, in either order, or after 'dropped'. While it is held, no frame with
@@ -853,6 +866,23 @@ to its owner as a ``wc_tx_rpt_t`` with ``dropped`` set, the record's
 sequenceId and ref_id and a zero timestamp, and the record is then freed. A
 completion whose serial is not the port's current epoch, or whose kind has no
 template, is ignored.
+
+A Sync record stays taken one step longer. While the report register holds a
+routed Sync report of its port and domain, matched or dropped, the record is
+held for the report, and it is free from the cycle after
+``sync_rpt_valid && sync_rpt_ready``. So the port's next Sync of the domain
+is not picked before ``wc_sync`` has seen the report of the one before, and
+until then a newer Sync request can still replace it (sync relay
+specification, Old-relay entries). The hold needs no flop of its own,
+because the report register keeps the report until it is taken. A link down
+or a new epoch clears the record flags as before, and the hold then lasts
+only until the waiting report is taken, so a Sync requested after the link
+comes back also waits for it. Pdelay records are not held, and the one-step
+record of a port (see One-step Sync) is unchanged. The
+``msg_sync_report_hold`` unit test holds ``sync_rpt_ready`` low with the
+port's next Sync pending and checks that it is not picked for 800 cycles and
+leaves once the report is taken. It runs a reported Sync, a dropped one, and
+a reported one whose port goes down and up while the report waits.
 
 In flops a record is two flags, report awaited and completion awaited, and the
 three routed kinds have a third flag for dropped-to-announce. A free record has
@@ -883,11 +913,11 @@ at a time, each in two to three cycles.
 
 A matched report moves its record on at once and does not wait for the owner.
 The routed report waits in one register until ``sync_rpt_ready`` or
-``pdelay_rpt_ready``. So once its completion is in, a Sync record is free
-and the port's next Sync of the domain can be picked and leave the line
-while the report of the Sync before it still waits for ``wc_sync``, which
-takes no new Sync of that domain meanwhile (sync relay specification,
-Old-relay entries).
+``pdelay_rpt_ready``. A Sync record is held until its routed report is taken
+(see Records), so the port's next Sync of the domain never leaves while the
+report of the one before waits for ``wc_sync``. ``wc_sync`` holds
+``sync_rpt_ready`` low for a Sync report while it still has a Sync request of
+that domain to send (sync relay specification, Old-relay entries).
 
 The report flags are set by the transmit shim, which the port units
 specification describes with its one-step slot. A Sync reported with
