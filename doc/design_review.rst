@@ -228,7 +228,8 @@ layout, not by a review of the plan. The relay of two consecutive Syncs
 of the transmit request changes (DR-18, DR-19, DR-24) found DR-25 to DR-27 and
 the role return of DR-19. The relay banks and the two-deep Follow_Up queue of
 DR-28 to DR-30 changed the architecture of ``wc_sync`` and ``wc_msg`` again,
-and a review of that change found DR-31 to DR-33.
+and a review of that change found DR-31 to DR-33. DR-34 and DR-35 close what
+DR-32 left open at the old-relay entries.
 
 .. list-table::
    :header-rows: 1
@@ -390,7 +391,7 @@ and a review of that change found DR-31 to DR-33.
        and that Sync gets no Follow_Up.
      - high
      - ``wc_sync`` takes no new Sync of a domain while a Sync report of that
-       domain waits on ``rpt_valid``.
+       domain waits on ``rpt_valid``, later completed by DR-34.
      - ``sync_report_wait``
    * - DR-33
      - Ten old-relay entries of a grandmaster domain, three jobs, the loaded
@@ -400,3 +401,31 @@ and a review of that change found DR-31 to DR-33.
      - The sequencer starts no new relay or clearing of the domain until a
        bank is free, as for its other waits.
      - none, the wait needs sixteen different banks named at once
+   * - DR-34
+     - Port 9's old-relay entry holds Sync A and its record holds Sync B,
+       which waits in ``wc_msg`` behind A. Sync C is taken and drops the
+       record of B. ``wc_sync`` takes A's report before ``wc_msg`` has taken
+       C's request, so A's record is freed, B is picked instead of replaced,
+       and B leaves with no Follow_Up.
+     - high
+     - ``wc_msg`` keeps a Sync record taken until ``wc_sync`` takes its
+       routed report, a drop report included. ``wc_sync`` takes no Sync report
+       of a domain while a Sync request or withdrawal of the domain is queued
+       or offered, or a one-step prepare of the domain waits or runs.
+     - ``sync_report_race``, ``msg_sync_report_hold``
+   * - DR-35
+     - A new Sync taken after a paired one moves a port's *sent* record into
+       its empty old-relay entry while that Sync is still a pending flag in
+       ``wc_msg``, behind the record of the Sync before, which waits for its
+       completion. The next Sync request replaces the flag, but the entry
+       stays valid. A later such Sync finds the entry full and drops the
+       record of a Sync that did leave, which then gets no Follow_Up.
+     - high
+     - ``wc_msg`` names the ports whose pending Sync a request replaces or
+       withdraws (``sync_replace_valid``, ``sync_replace_ports``), and
+       ``wc_sync`` ends a named port's entry whose sequenceId is the
+       ``ref_id`` of the domain's last Sync request before the replacing one. An entry also ends when a report
+       of the port's current relay is taken, and a shift waits until
+       ``wc_msg`` has taken every Sync request of the domain.
+     - ``sys_fup_stall`` (replacements on the stalled port in each domain),
+       no unit test isolates the case
