@@ -53,6 +53,8 @@ module tb_sync;
   wc_tx_req_t tx;
   logic tx_ready;
   logic tx_retry;
+  logic tx_replace_valid;
+  logic [NP-1:0] tx_replace_ports;
   logic rpt_valid;
   wc_tx_rpt_t rpt;
   logic rpt_ready;
@@ -138,6 +140,8 @@ module tb_sync;
       .tx              (tx),
       .tx_ready        (tx_ready),
       .tx_retry        (tx_retry),
+      .tx_replace_valid(tx_replace_valid),
+      .tx_replace_ports(tx_replace_ports),
       .rpt_valid       (rpt_valid),
       .rpt             (rpt),
       .rpt_ready       (rpt_ready),
@@ -219,32 +223,34 @@ module tb_sync;
       .NP(NP),
       .ND(ND)
   ) msg (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (now),
-      .count        (count),
-      .regs         (regs),
-      .port_up      (port_up),
-      .tx_valid     (tx_valid),
-      .tx           (tx),
-      .tx_ready     (tx_ready),
-      .tx_retry     (tx_retry),
-      .rpt_valid    (rpt_valid),
-      .rpt          (rpt),
-      .rpt_ready    (rpt_ready),
-      .ctx_valid    (ctx_valid),
-      .ctx          (ctx),
-      .ctx_ready    (ctx_ready),
-      .ctx_rsp_valid(ctx_rsp_valid),
-      .ctx_rsp      (ctx_rsp),
-      .tmr_valid    (tmr_valid),
-      .tmr          (tmr),
-      .tmr_set_valid(tmr_set_valid),
-      .tmr_set      (tmr_set),
-      .tmr_set_ready(tmr_set_ready),
-      .cnt_valid    (cnt_valid),
-      .cnt          (cnt),
-      .cnt_ready    (cnt_ready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (now),
+      .count           (count),
+      .regs            (regs),
+      .port_up         (port_up),
+      .tx_valid        (tx_valid),
+      .tx              (tx),
+      .tx_ready        (tx_ready),
+      .tx_retry        (tx_retry),
+      .tx_replace_valid(tx_replace_valid),
+      .tx_replace_ports(tx_replace_ports),
+      .rpt_valid       (rpt_valid),
+      .rpt             (rpt),
+      .rpt_ready       (rpt_ready),
+      .ctx_valid       (ctx_valid),
+      .ctx             (ctx),
+      .ctx_ready       (ctx_ready),
+      .ctx_rsp_valid   (ctx_rsp_valid),
+      .ctx_rsp         (ctx_rsp),
+      .tmr_valid       (tmr_valid),
+      .tmr             (tmr),
+      .tmr_set_valid   (tmr_set_valid),
+      .tmr_set         (tmr_set),
+      .tmr_set_ready   (tmr_set_ready),
+      .cnt_valid       (cnt_valid),
+      .cnt             (cnt),
+      .cnt_ready       (cnt_ready)
   );
 
   tb_sync_gm #(

@@ -1,7 +1,8 @@
 // Model of wc_msg as the Sync relay sees it: transmit requests with their own
-// sequenceIds, one Sync of a port and domain in flight, Follow_Ups queued two
-// deep with the TLV fields of their request, egress reports, the context RAM,
-// receipt timers and the counter and timer queues
+// sequenceIds, one Sync of a port and domain in flight, pending Syncs that a
+// newer request replaces, Follow_Ups queued two deep with the TLV fields of
+// their request, egress reports, the context RAM, receipt timers and the
+// counter and timer queues
 module tb_sync_msg
   import wc_pkg::*;
   import tb_sync_pkg::*;
@@ -20,6 +21,8 @@ module tb_sync_msg
     input  wc_tx_req_t tx,
     output logic       tx_ready,
     output logic       tx_retry,
+    output logic       tx_replace_valid,
+    output logic [NP-1:0] tx_replace_ports,
 
     output logic       rpt_valid,
     output wc_tx_rpt_t rpt,
@@ -198,6 +201,33 @@ module tb_sync_msg
   assign tx_ready = tx_ready_random && !tx_stall &&
       !(onestep_offer && onestep_ready_delay != 0 && onestep_offered < onestep_ready_delay);
 
+  // Pending Sync flags as they stand after the last edge. The replacement
+  // outputs are combinational in the take cycle, as in wc_msg, so they read
+  // this copy and not the flags that the clocked block rewrites at the edge.
+  logic [NP-1:0][ND-1:0] pending_flags;
+  logic                  onestep_started;
+  logic                  onestep_start;
+  logic                  sync_taken;
+
+  // A one-step request is applied to the flags when its loads start, the
+  // first cycle it is offered while requests are not stalled, and taken later
+  assign onestep_start = onestep_offer && !onestep_started && !tx_stall;
+  assign sync_taken = tx_valid && tx_ready && tx.kind == TXK_SYNC && !tx.cancel &&
+      !offered_body.one_step;
+
+  // A two-step request replaces the pending Syncs of its domain on every
+  // port, a one-step one only those of its mask, at the start of its loads
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      tx_replace_ports[p] = 1'b0;
+      if (sync_taken) tx_replace_ports[p] = pending_flags[p][tx.domain];
+      if (onestep_start) begin
+        tx_replace_ports[p] = pending_flags[p][tx.domain] && tx.port_mask[p] && port_up[p];
+      end
+    end
+    tx_replace_valid = (sync_taken || onestep_start) && tx_replace_ports != '0;
+  end
+
   always_comb begin
     tx_retry = 1'b0;
     for (int p = 0; p < NP; p++) begin
@@ -269,6 +299,8 @@ module tb_sync_msg
       for (int k = 0; k < 2; k++) for (int d = 0; d < ND; d++) timer_armed[k][d] = 1'b0;
       tx_ready_random <= 1'b0;
       onestep_offered <= 0;
+      onestep_started <= 1'b0;
+      pending_flags <= '0;
       rpt_valid <= 1'b0;
       ctx_ready_random <= 1'b0;
       ctx_hold_armed <= 1'b0;
@@ -279,6 +311,19 @@ module tb_sync_msg
       cycle = 0;
     end else begin
       cycle++;
+
+      // One-step loads start
+      if (onestep_start) begin
+        for (int p = 0; p < NP; p++) begin
+          if (tx_replace_ports[p]) begin
+            replaced++;
+            pending[p][tx.domain].valid = 1'b0;
+          end
+        end
+      end
+      if (tx_valid && tx_ready && onestep_offer) onestep_started <= 1'b0;
+      else if (onestep_start) onestep_started <= 1'b1;
+      else if (!onestep_offer) onestep_started <= 1'b0;
 
       // Transmit requests; a request handed back is offered again unchanged
       if (tx_retry) begin
@@ -324,6 +369,11 @@ module tb_sync_msg
           if (body_view.one_step && !tx.cancel) onestep_log.push_back(entry);
           else sync_log.push_back(entry);
           for (int p = 0; p < NP; p++) begin
+            // a two-step Sync also withdraws those outside its mask
+            if (sync_taken && !tx.port_mask[p] && pending[p][tx.domain].valid) begin
+              replaced++;
+              pending[p][tx.domain].valid = 1'b0;
+            end
             if (tx.port_mask[p]) begin
               if (tx.cancel) begin
                 pending[p][tx.domain].valid = 1'b0;
@@ -539,6 +589,10 @@ module tb_sync_msg
       // Counter events
       if (cnt_valid && cnt_ready) reason_count[cnt.reason]++;
       cnt_ready <= $urandom_range(99) < cnt_ready_percent;
+
+      for (int p = 0; p < NP; p++) begin
+        for (int d = 0; d < ND; d++) pending_flags[p][d] <= pending[p][d].valid;
+      end
     end
   end
 
