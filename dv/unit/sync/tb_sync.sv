@@ -293,6 +293,15 @@ module tb_sync;
   int unsigned            sync_log_done = 0;
   logic            [15:0] next_sequence     [ND];
 
+  // Pending Syncs of each port that wc_msg reported replaced
+  int unsigned            replace_pulses    [NP];
+
+  always @(posedge clk) begin
+    if (rst_n && tx_replace_valid) begin
+      for (int p = 0; p < NP; p++) if (tx_replace_ports[p]) replace_pulses[p]++;
+    end
+  end
+
   function automatic int info_key(input int domain, input logic [15:0] sequence_id);
     return domain * 65536 + int'(sequence_id);
   endfunction
@@ -3616,6 +3625,106 @@ module tb_sync;
     rx_offer_at_once = 1'b0;
   endtask
 
+  // The late port's slots hold its Syncs, so B, C and D of domain 0 each
+  // stay a pending flag there and the next request replaces it. B's record
+  // on the late port becomes an old entry at C's shift while B never leaves,
+  // and C's request must end that entry. Then the slots let E go, the MAC
+  // holds E across F's shift, and E's record must find the entry empty and
+  // get E its Follow_Up when the report comes.
+  task automatic test_stale_entry();
+    int slave;
+    int late;
+    int unsigned replaced;
+    int unsigned pulses;
+    logic [15:0] sequence_b;
+    logic [15:0] sequence_e;
+    logic [15:0] sequence_f;
+    logic [15:0] held[3];
+    longint unsigned e_report;
+    longint unsigned f_taken;
+    slave = 0;
+    late  = 1 + $urandom_range(NP - 2);
+    set_roles(0, slave, NP - 1);
+    rx_offer_at_once = 1'b1;
+    wait_cycles(20);
+    relay_round(0);
+    pause_round();
+    for (int round = 0; round < 4; round++) begin
+      replaced = msg.replaced;
+      pulses = replace_pulses[late];
+
+      // B, C and D wait on the late port, each replaced by the next
+      msg.send_hold[late] = 6000;
+      for (int i = 0; i < 3; i++) begin
+        held[i] = next_sequence[0]++;
+        send_sync(0, slave, held[i]);
+        wait_cycles(100 + $urandom_range(300));
+        send_fup(0, slave, held[i]);
+        wait_rx_idle();
+        wait_cycles(600 + $urandom_range(300));
+        if (!(msg.pending[late][0].valid && msg.pending[late][0].ref_id == held[i])) begin
+          fail($sformatf("Sync %0d does not wait on the late port", held[i]));
+        end
+      end
+      sequence_b = held[0];
+
+      // E leaves the late port and its MAC keeps the report across F's shift
+      msg.send_hold[late] = 0;
+      msg.report_hold[late] = 4000 + $urandom_range(1000);
+      sequence_e = next_sequence[0]++;
+      send_sync(0, slave, sequence_e);
+      wait_cycles(100 + $urandom_range(300));
+      send_fup(0, slave, sequence_e);
+      wait_rx_idle();
+      wait_cycles(600 + $urandom_range(300));
+      if (sent_on_port(0, sequence_e, late) != 1) fail("E did not leave the late port");
+      msg.report_hold[late] = 0;
+      sequence_f = next_sequence[0]++;
+      send_sync(0, slave, sequence_f);
+      wait_cycles(100 + $urandom_range(300));
+      send_fup(0, slave, sequence_f);
+      pause_round();
+      wait_cycles(4000);
+
+      // E's report must come after wc_msg took F's request
+      e_report = 0;
+      f_taken  = 0;
+      foreach (msg.sent[k]) begin
+        if (k / 1048576 == late && (k / 65536) % 16 == 0 && msg.sent[k].ref_id == sequence_e &&
+            msg.sent[k].reported)
+          e_report = msg.sent[k].report_cycle;
+      end
+      foreach (msg.sync_log[i]) begin
+        if (msg.sync_log[i].req.domain == '0 && msg.sync_log[i].req.ref_id == sequence_f &&
+            !msg.sync_log[i].req.cancel)
+          f_taken = msg.sync_log[i].cycle;
+      end
+      if (e_report == 0 || f_taken == 0 || e_report < f_taken) begin
+        fail($sformatf("E's report at cycle %0d did not follow F's request at cycle %0d", e_report,
+                       f_taken));
+      end
+
+      $display("round %0d port %0d: replaced %0d, replacement pulses %0d, B..D sent %0d, Follow_Ups E %0d, F %0d",
+               round, late, msg.replaced - replaced, replace_pulses[late] - pulses,
+               sent_on_port(0, held[0], late) + sent_on_port(0, held[1], late) +
+               sent_on_port(0, held[2], late), followups_of_port(0, sequence_e, late),
+               followups_of_port(0, sequence_f, late));
+      for (int i = 0; i < 3; i++) begin
+        if (sent_on_port(0, held[i], late) != 0) begin
+          fail($sformatf("Sync %0d left the late port although it was replaced", held[i]));
+        end
+      end
+      if (replace_pulses[late] - pulses != 3) begin
+        fail($sformatf("%0d replacements of the late port reported, expected 3",
+                       replace_pulses[late] - pulses));
+      end
+      if (followups_of_port(0, sequence_e, late) != 1) fail("no Follow_Up of E on the late port");
+      if (followups_of_port(0, sequence_f, late) != 1) fail("no Follow_Up of F on the late port");
+      if (followups_of_port(0, sequence_b, late) != 0) fail("a Follow_Up of B on the late port");
+    end
+    rx_offer_at_once = 1'b0;
+  endtask
+
   task automatic run_test(input string name);
     $display("test %s", name);
     case (name)
@@ -3652,6 +3761,7 @@ module tb_sync;
       "old_tlv": test_old_tlv();
       "report_wait": test_report_wait();
       "report_race": test_report_race();
+      "stale_entry": test_stale_entry();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
