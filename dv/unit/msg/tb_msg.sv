@@ -46,6 +46,8 @@ module tb_msg;
   wc_role_vec_t port_role;
   logic sync_tx_valid = 0, sync_tx_ready;
   logic sync_tx_retry;
+  logic sync_replace_valid;
+  logic [NP-1:0] sync_replace_ports;
   wc_tx_req_t sync_tx = '0;
   logic pdelay_tx_valid = 0, pdelay_tx_ready;
   wc_tx_req_t pdelay_tx = '0;
@@ -116,6 +118,8 @@ module tb_msg;
       .sync_tx           (sync_tx),
       .sync_tx_ready     (sync_tx_ready),
       .sync_tx_retry     (sync_tx_retry),
+      .sync_replace_valid(sync_replace_valid),
+      .sync_replace_ports(sync_replace_ports),
       .pdelay_tx_valid   (pdelay_tx_valid),
       .pdelay_tx         (pdelay_tx),
       .pdelay_tx_ready   (pdelay_tx_ready),
@@ -3990,6 +3994,164 @@ module tb_msg;
     end
   end
 
+  // ------------------------------------------------------------------
+  // Pending Syncs replaced by a newer Sync request
+  // ------------------------------------------------------------------
+  typedef struct {
+    longint cycle;
+    logic [NP-1:0] ports;
+  } replace_t;
+  replace_t replace_log[$];
+  longint last_sync_take = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && sync_replace_valid) begin
+      replace_log.push_back('{cyc, sync_replace_ports});
+      if (sync_replace_ports == '0) fail("replacement reported for no port");
+    end
+    if (rst_n && sync_tx_valid && sync_tx_ready) last_sync_take = cyc;
+  end
+
+  // Exactly one replacement logged since entry first, with the given ports
+  task automatic one_replacement(input string what, input int first, input logic [NP-1:0] want,
+                                 output longint at);
+    at = -1;
+    if (replace_log.size() - first != 1) begin
+      fail($sformatf("%s: %0d replacements reported, expected 1", what,
+                     replace_log.size() - first));
+    end else begin
+      at = replace_log[first].cycle;
+      if (replace_log[first].ports != want) begin
+        fail($sformatf("%s: ports %b replaced, expected %b", what, replace_log[first].ports, want));
+      end
+    end
+  endtask
+
+  function automatic bit reported_ref(input int p, input int dom, input logic [15:0] ref_id);
+    foreach (sync_rpt_refs[p][dom][i]) if (sync_rpt_refs[p][dom][i] == ref_id) return 1;
+    return 0;
+  endfunction
+
+  // Ports 2 and 5 hold Sync X in their MACs, so Y waits there as a pending
+  // flag. Z replaces Y on exactly those ports in the cycle it is taken, a
+  // cancel of Z and requests that find no flag report nothing, and a one-step
+  // request reports its replacements when its loads start.
+  task automatic test_sync_replace();
+    logic [NP-1:0] mask;
+    logic [NP-1:0] held;
+    logic [15:0] sync_x, sync_y, sync_z;
+    int first;
+    longint at;
+    wc_tx_req_t one_step;
+    int reports_8;
+    mask = NP'(10'h1FF);
+    held = NP'((1 << 2) | (1 << 5));
+    load_gm_fields();
+    for (int round = 0; round < 2; round++) begin
+      int dom;
+      dom = 1 + round;
+      sync_x = 16'(16'h3100 + 16 * round);
+      sync_y = sync_x + 16'd1;
+      sync_z = sync_x + 16'd2;
+      ready_pct[2] = 0;
+      ready_pct[5] = 0;
+
+      // X leaves every port but waits in the MACs of ports 2 and 5
+      first = replace_log.size();
+      send_sync(mask, dom, sync_x);
+      wait_cycles(300);
+      expect_count("replacements by X", replace_log.size() - first, 0);
+
+      // Y finds no pending flag and waits on ports 2 and 5
+      first = replace_log.size();
+      send_sync(mask, dom, sync_y);
+      wait_cycles(300);
+      expect_count("replacements by Y", replace_log.size() - first, 0);
+
+      // Z replaces Y on ports 2 and 5 as it is taken
+      first = replace_log.size();
+      send_sync(mask, dom, sync_z);
+      one_replacement("Z", first, held, at);
+      if (at >= 0 && at != last_sync_take) begin
+        fail($sformatf("Z's replacement at cycle %0d, taken at %0d", at, last_sync_take));
+      end
+      wait_cycles(300);
+
+      // a cancel of Z reports nothing
+      first = replace_log.size();
+      cancel_sync(held, dom);
+      wait_cycles(50);
+      expect_count("replacements by a cancel", replace_log.size() - first, 0);
+      ready_pct[2] = 100;
+      ready_pct[5] = 100;
+      drain();
+      foreach (held[p]) begin
+        if (!held[p]) continue;
+        if (!reported_ref(p, dom, sync_x)) fail($sformatf("port %0d: X was not sent", p));
+        if (reported_ref(p, dom, sync_y)) fail($sformatf("port %0d: replaced Y was sent", p));
+        if (reported_ref(p, dom, sync_z)) fail($sformatf("port %0d: withdrawn Z was sent", p));
+      end
+    end
+
+    // A one-step request replaces Y on ports 2 and 5 of its mask when its
+    // loads start, and port 7, with no flag, is loaded too. X has left every
+    // port and its reports are held, so Y waits on ports 2, 5 and 8, and
+    // port 8, outside the mask, keeps its Y.
+    regs.one_step_enable = NP'((1 << 2) | (1 << 5) | (1 << 7));
+    sync_x = 16'h3180;
+    sync_y = 16'h3181;
+    sync_z = 16'h3182;
+    rpt_ready_pct = 0;
+    reports_8 = sync_rpt_refs[8][3].size();
+    begin
+      logic [15:0] seq_before[NP];
+      int n;
+      for (int p = 0; p < NP; p++) seq_before[p] = sync_seq[p][3];
+      send_sync(mask, 3, sync_x);
+      n = 0;
+      while ((sync_seq[2][3] == seq_before[2] || sync_seq[5][3] == seq_before[5] ||
+              sync_seq[7][3] == seq_before[7] || sync_seq[8][3] == seq_before[8]) &&
+             n < 5000) begin
+        @(posedge clk);
+        n++;
+      end
+      if (n >= 5000) fail("X did not leave ports 2, 5, 7 and 8");
+    end
+    first = replace_log.size();
+    send_sync(held | NP'(1 << 8), 3, sync_y);
+    wait_cycles(50);
+    expect_count("replacements by Y behind reports", replace_log.size() - first, 0);
+    load_one_step_words(3, sync_z);
+    first = replace_log.size();
+    one_step = one_step_req(held | NP'(1 << 7), 3, sync_z, 300);
+    one_step_request(one_step);
+    one_replacement("one-step Z", first, held, at);
+    if (at >= 0) begin
+      longint loads;
+      loads = -1;
+      for (int p = 0; p < NP; p++) begin
+        if (load_rise[p] >= 0 && (loads < 0 || load_rise[p] < loads)) loads = load_rise[p];
+      end
+      $display("one-step replacement at cycle %0d: offered %0d, loads %0d, taken %0d", at,
+               os_offered_cycle, loads, os_taken_cycle);
+      if (at < os_offered_cycle || loads < 0 || at >= loads || at >= os_taken_cycle) begin
+        fail($sformatf("one-step replacement at cycle %0d: offered %0d, loads %0d, taken %0d", at,
+                       os_offered_cycle, loads, os_taken_cycle));
+      end
+    end
+    rpt_ready_pct = 80;
+    drain();
+    foreach (held[p]) begin
+      if (held[p] && reported_ref(p, 3, sync_y)) fail($sformatf("port %0d: replaced Y was sent", p));
+    end
+    // the flag outside the mask still leaves
+    if (sync_rpt_refs[8][3].size() - reports_8 != 2) begin
+      fail($sformatf("port 8: %0d Syncs of domain 3 sent, expected X and the flag outside the mask",
+                     sync_rpt_refs[8][3].size() - reports_8));
+    end
+    check_tx_counts();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "frames";
     verbose = $test$plusargs("verbose");
@@ -4021,6 +4183,7 @@ module tb_msg;
       "refusals": test_refusals();
       "sync_overlap": test_sync_overlap();
       "sync_report_hold": test_sync_report_hold();
+      "sync_replace": test_sync_replace();
       "onestep_leave": test_onestep_leave();
       "onestep_cancel_pick": test_onestep_cancel_pick();
       "fup_wait": test_fup_wait();
