@@ -176,9 +176,9 @@ job of that port needs a new relay first.
      - Until the watched report arrives, no job and no written record holds the
        watched sequenceId for the watched port and domain.
    * - ``l_owner``
-     - A job that is not stale carries the current generation of its domain,
-       or the one before if it is a relay job of the domain's previous relay,
-       and such a job never writes a record. A relay job of the current relay
+     - A job that is not stale carries the current relay bank of its domain,
+       or, if it is a two-step relay job, the bank of an old relay, and a job
+       of an old relay never writes a record. A relay job of the current relay
        that is not stale finds its record idle or *busy*. No two such relay
        jobs share a port and domain.
    * - ``l_pair``
@@ -191,9 +191,21 @@ job of that port needs a new relay first.
        sequenceId, a current record job about to read such a record, a port job
        with the watched triple, or a job of the triple in the Follow_Up chain
        that will still send (current, or stale but already offering).
+   * - ``l_context``
+     - The loaded context, the pairing and the reloads agree with the relay
+       banks. Word 0 of the bank of a paired relay holds the held sequenceId,
+       and an old-relay entry never names the current bank and finds the
+       entry's upstream sequenceId in word 0 of its own bank. A ready context
+       holds the held sequenceId if it is of the current bank, and word 0 of
+       its bank otherwise. A relay job from its record read to its request,
+       and a job of the watched relay before that, use the sequenceId of their
+       own relay (the held one, or word 0 of their old bank). The pairing
+       writes carry the held sequenceId, and once the pairing moves on to
+       domain word 0, word 0 of its bank already holds it.
    * - ``l_abandoned``
-     - While a domain is abandoned, all its relay records are idle and no job
-       of the domain offers a Follow_Up.
+     - While a domain is abandoned, it holds no Sync, all its relay records
+       are idle, no old-relay entry is left, every job of the domain is stale,
+       and none offers a Follow_Up.
 
 Environment
 -----------
@@ -219,7 +231,8 @@ and of the receive and transmit pages.
    * - Context RAM
      - ``ctx_ready`` is free, and read data follows a granted read by one
        cycle. The harness stores the fields that steer the relay (record
-       sequenceId and generation, domain word 0 sequenceId). All other bits,
+       sequenceId and relay bank, and the upstream sequenceId in word 0 of every
+       relay bank). All other bits,
        and everything before the first write, read as free data.
    * - Dispatch (``rx``)
      - An offer is held unchanged until taken. It may be withdrawn after four
@@ -295,7 +308,8 @@ test on seeds 2 and 3.
      - induction fails
      - ``s_fup_once`` fires
    * - ``p_fup_not_abandoned``
-     - ``wc_sync``: the Sync receipt timeout no longer resets the domain
+     - ``wc_sync``: the Sync receipt timeout neither resets nor clears the
+       domain
      - induction fails
      - ``s_fup_not_abandoned`` fires
    * - ``p_fup_guard_valid``
@@ -719,6 +733,10 @@ Not covered
 - The write of the Follow_Up guard by ``wc_msg_records`` (only a matched report
   of a two-step Sync sets it) and the step from a committed frame to the
   stream. The guard proof starts from the word that the builder reads.
+- The hand-back of a Follow_Up request (``tx_retry``). The ``wc_sync``
+  harness ties it low, so no job reaches its retry state in the proofs or in
+  ``tb_fv_sync``. The unit tests of ``wc_sync`` cover the hand-back, with a
+  stalled port among them.
 - One-step egress in ``wc_sync``. Its harness drives a zero register image,
   so no port has ``one_step_enable`` set and the one-step channel stays idle.
   The Follow_Up decision from a report's ``two_step`` is covered, since that

@@ -42,10 +42,10 @@ module fv_sync
   localparam int unsigned JOBS = 3;
   localparam int unsigned ALU_LATENCY = 6;
   localparam int unsigned LOOKUP_LATENCY = 3;
+  localparam int unsigned GEN_W = RELAY_BANK_W;
   localparam int unsigned REC_SEQUENCE_LSB = 94;
   localparam int unsigned REC_GEN_LSB = 110;
   localparam int unsigned W0_SEQUENCE_LSB = 224;
-  localparam int unsigned TERMS_SEQUENCE_LSB = 176;
 
   wc_regs_t regs;
   assign regs = '0;
@@ -78,18 +78,18 @@ module fv_sync
   logic              [DOMAIN_W-1:0]                    timeout_domain;
   logic                                                relay_start;
   logic              [DOMAIN_W-1:0]                    relay_domain;
-  logic              [    JOBS-1:0][         4:0]      job_state;
+  logic              [    JOBS-1:0][         5:0]      job_state;
   logic              [    JOBS-1:0][         1:0]      job_kind;
   logic              [    JOBS-1:0][  PORT_W-1:0]      job_port;
   logic              [    JOBS-1:0][DOMAIN_W-1:0]      job_domain;
   logic              [    JOBS-1:0][        15:0]      job_sequence;
   logic              [    JOBS-1:0]                    job_stale;
-  logic              [    JOBS-1:0][         1:0]      job_gen;
+  logic              [    JOBS-1:0][   GEN_W-1:0]      job_gen;
   logic              [    JOBS-1:0]                    job_one_step;
   logic              [    JOBS-1:0]                    job_origin;
   logic              [      ND-1:0]                    origin_pending;
   logic              [      ND-1:0]                    slave_valid;
-  logic              [      ND-1:0][         1:0]      gen;
+  logic              [      ND-1:0][   GEN_W-1:0]      gen;
   logic              [      ND-1:0][        15:0]      held_sequence;
   logic              [      ND-1:0][         1:0]      sync_state;
   logic              [      NP-1:0][      ND-1:0][1:0] pd_state;
@@ -110,20 +110,20 @@ module fv_sync
   logic context_ready;
   logic context_idle;
   logic context_ingress_ok;
-  logic [1:0] context_gen;
+  logic [GEN_W-1:0] context_gen;
   logic [2:0] loader_state;
-  logic [1:0] loader_gen;
+  logic [GEN_W-1:0] loader_gen;
   logic [1:0] loader_got;
-  logic [ND-1:0] prev_valid;
-  logic [ND-1:0][15:0] prev_sequence;
-  logic [NP-1:0][ND-1:0] prev_sent;
+  logic [NP-1:0][ND-1:0] old_valid;
+  logic [NP-1:0][ND-1:0][GEN_W-1:0] old_bank;
+  logic [NP-1:0][ND-1:0][15:0] old_sequence;
   logic [ND-1:0] relay_ok;
   logic              [         1:0]                    dest_read_ptr;
   logic              [         1:0]                    dest_write_ptr;
   logic              [         1:0]                    txq_count;
   logic                                                txq_read_ptr;
   logic                                                txq_write_ptr;
-  logic              [         1:0]                    sequencer;
+  logic              [         2:0]                    sequencer;
 
   fv_sync_dut dut (
       .clk              (clk),
@@ -208,9 +208,9 @@ module fv_sync
       .loader_state     (loader_state),
       .loader_gen       (loader_gen),
       .loader_got       (loader_got),
-      .prev_valid       (prev_valid),
-      .prev_sequence    (prev_sequence),
-      .prev_sent        (prev_sent),
+      .old_valid        (old_valid),
+      .old_bank         (old_bank),
+      .old_sequence     (old_sequence),
       .relay_ok         (relay_ok),
       .dest_read_ptr    (dest_read_ptr),
       .dest_write_ptr   (dest_write_ptr),
@@ -263,9 +263,8 @@ module fv_sync
   // Context RAM: read data one cycle after the grant. Only the fields that
   // steer the relay are stored; every other bit reads as free data.
   logic [15:0] record_sequence[NP][ND];
-  logic [1:0] record_gen[NP][ND];
-  logic [15:0] upstream_sequence[ND];
-  logic [15:0] terms_sequence[ND][2];
+  logic [GEN_W-1:0] record_gen[NP][ND];
+  logic [15:0] bank_sequence[ND][RELAY_BANKS];
   logic record_written[NP][ND];
   logic read_pending;
   logic [CTX_ADDR_W-1:0] read_addr;
@@ -296,15 +295,12 @@ module fv_sync
         for (int p = 0; p < NP; p++) begin
           if (ctx.addr == ctx_pd_addr(PORT_W'(p), DOMAIN_W'(d), 2'd2)) begin
             record_sequence[p][d] <= ctx.wdata[REC_SEQUENCE_LSB+:16];
-            record_gen[p][d] <= ctx.wdata[REC_GEN_LSB+:2];
+            record_gen[p][d] <= ctx.wdata[REC_GEN_LSB+:GEN_W];
           end
         end
-        if (ctx.addr == ctx_domain_addr(DOMAIN_W'(d), 2'd0)) begin
-          upstream_sequence[d] <= ctx.wdata[W0_SEQUENCE_LSB+:16];
-        end
-        for (int b = 0; b < 2; b++) begin
-          if (ctx.addr == terms_addr(DOMAIN_W'(d), b[0])) begin
-            terms_sequence[d][b] <= ctx.wdata[TERMS_SEQUENCE_LSB+:16];
+        for (int b = 0; b < RELAY_BANKS; b++) begin
+          if (ctx.addr == ctx_relay_addr(DOMAIN_W'(d), GEN_W'(b), 1'b0)) begin
+            bank_sequence[d][b] <= ctx.wdata[W0_SEQUENCE_LSB+:16];
           end
         end
       end
@@ -317,15 +313,12 @@ module fv_sync
       for (int p = 0; p < NP; p++) begin
         if (read_addr == ctx_pd_addr(PORT_W'(p), DOMAIN_W'(d), 2'd2)) begin
           ctx_rsp.rdata[REC_SEQUENCE_LSB+:16] = record_sequence[p][d];
-          ctx_rsp.rdata[REC_GEN_LSB+:2] = record_gen[p][d];
+          ctx_rsp.rdata[REC_GEN_LSB+:GEN_W] = record_gen[p][d];
         end
       end
-      if (read_addr == ctx_domain_addr(DOMAIN_W'(d), 2'd0)) begin
-        ctx_rsp.rdata[W0_SEQUENCE_LSB+:16] = upstream_sequence[d];
-      end
-      for (int b = 0; b < 2; b++) begin
-        if (read_addr == terms_addr(DOMAIN_W'(d), b[0])) begin
-          ctx_rsp.rdata[TERMS_SEQUENCE_LSB+:16] = terms_sequence[d][b];
+      for (int b = 0; b < RELAY_BANKS; b++) begin
+        if (read_addr == ctx_relay_addr(DOMAIN_W'(d), GEN_W'(b), 1'b0)) begin
+          ctx_rsp.rdata[W0_SEQUENCE_LSB+:16] = bank_sequence[d][b];
         end
       end
     end
@@ -469,18 +462,19 @@ module fv_sync
 
   // Lemmas on the unit's own state, proved with the properties. They make the
   // properties inductive; job states use the encoding of wc_sync_job.
-  localparam logic [4:0] JS_IDLE = 5'd0;
-  localparam logic [4:0] JS_INGRESS_WRITE = 5'd3;
-  localparam logic [4:0] JS_RECORD_WRITE = 5'd4;
-  localparam logic [4:0] JS_RECORD_READ = 5'd5;
-  localparam logic [4:0] JS_RECORD_WAIT = 5'd6;
-  localparam logic [4:0] JS_TDIFF = 5'd7;
-  localparam logic [4:0] JS_TX_CHECK = 5'd14;
-  localparam logic [4:0] JS_TX = 5'd15;
-  localparam logic [4:0] JS_LOOKUP = 5'd16;
-  localparam logic [4:0] JS_BASE_WRITE = 5'd28;
+  localparam logic [5:0] JS_IDLE = 6'd0;
+  localparam logic [5:0] JS_INGRESS_WRITE = 6'd3;
+  localparam logic [5:0] JS_RECORD_WRITE = 6'd4;
+  localparam logic [5:0] JS_RECORD_READ = 6'd5;
+  localparam logic [5:0] JS_RECORD_WAIT = 6'd6;
+  localparam logic [5:0] JS_TDIFF = 6'd7;
+  localparam logic [5:0] JS_TX_CHECK = 6'd14;
+  localparam logic [5:0] JS_TX = 6'd15;
+  localparam logic [5:0] JS_LOOKUP = 6'd17;
+  localparam logic [5:0] JS_SERVO = 6'd28;
+  localparam logic [5:0] JS_BASE_WRITE = 6'd29;
 
-  function automatic logic state_fits(input logic [1:0] kind, input logic [4:0] state);
+  function automatic logic state_fits(input logic [1:0] kind, input logic [5:0] state);
     logic chain;
     chain = state >= JS_TDIFF && state <= JS_TX;
     unique case (kind)
@@ -495,7 +489,7 @@ module fv_sync
   endfunction
 
   logic [JOBS-1:0] owner;
-  logic [JOBS-1:0] previous;
+  logic [JOBS-1:0] old;
   logic [JOBS-1:0] dropping;
   logic [JOBS-1:0] owner_ok;
   logic owners_apart;
@@ -507,6 +501,7 @@ module fv_sync
   logic [JOBS-1:0] wait_ok;
   logic [ND-1:0] records_idle;
   logic [ND-1:0] none_sending;
+  logic [ND-1:0] domain_quiet;
   logic [JOBS-1:0] record_ok;
   logic lock_ok;
   logic dest_ok;
@@ -524,7 +519,6 @@ module fv_sync
     for (int p = 0; p < NP; p++) begin
       for (int d = 0; d < ND; d++) begin
         if (pd_state[p][d] == PD_STAMPED && !record_written[p][d]) stamped_ok = 1'b0;
-        if (prev_sent[p][d] && !prev_valid[d]) stamped_ok = 1'b0;
       end
     end
     for (int j = 0; j < JOBS; j++) begin
@@ -533,8 +527,8 @@ module fv_sync
       state_ok[j] = state_fits(job_kind[j], job_state[j]);
       port_ok[j] = job_state[j] == JS_IDLE || !relay_job ||
           (32'(job_port[j]) < NP && 32'(job_domain[j]) < ND);
-      previous[j] = job_gen[j] != gen[job_domain[j]];
-      owner[j] = relay_job && job_state[j] != JS_IDLE && !job_stale[j] && !previous[j];
+      old[j] = job_gen[j] != gen[job_domain[j]];
+      owner[j] = relay_job && job_state[j] != JS_IDLE && !job_stale[j] && !old[j];
       dropping[j] = job_stale[j] && job_state[j] >= JS_TDIFF && job_state[j] <= JS_TX_CHECK;
       carrier[j] = relay_job && job_port[j] == watch_port && job_domain[j] == watch_domain &&
           job_sequence[j] == watch_sequence && !dropping[j] &&
@@ -548,11 +542,9 @@ module fv_sync
       owner_ok[j] = (!owner[j] || pd_state[job_port[j]][job_domain[j]] inside {PD_IDLE, PD_BUSY}) &&
           (job_state[j] == JS_IDLE || (32'(job_domain[j]) < ND &&
                                        (job_stale[j] || job_gen[j] == gen[job_domain[j]] ||
-                                        (relay_job && !job_one_step[j] &&
-                                         prev_valid[job_domain[j]] &&
-                                         job_gen[j] == gen[job_domain[j]] - 2'd1)))) &&
-          // a job of the previous relay never writes a record and holds no other state
-          (job_stale[j] || !previous[j] || job_state[j] == JS_IDLE ||
+                                        (relay_job && !job_one_step[j])))) &&
+          // a job of an old relay never writes a record and holds no other state
+          (job_stale[j] || !old[j] || job_state[j] == JS_IDLE ||
            (relay_job && job_state[j] != JS_RECORD_READ &&
             !(ctx_locked && ctx_locked_source == 3'(j + 2) && job_state[j] == JS_RECORD_WRITE)));
       record_ok[j] = !(job_kind[j] == 2'(JOB_RECORD) &&
@@ -566,10 +558,13 @@ module fv_sync
       records_idle[d] = 1'b1;
       none_sending[d] = 1'b1;
       for (int p = 0; p < NP; p++) begin
-        if (pd_state[p][d] != PD_IDLE || prev_sent[p][d]) records_idle[d] = 1'b0;
+        if (pd_state[p][d] != PD_IDLE || old_valid[p][d]) records_idle[d] = 1'b0;
       end
+      domain_quiet[d] = sync_state[d] == 2'(SS_NONE);
       for (int j = 0; j < JOBS; j++) begin
         if (job_state[j] == JS_TX && job_domain[j] == DOMAIN_W'(d)) none_sending[d] = 1'b0;
+        if (job_state[j] != JS_IDLE && !job_stale[j] && job_domain[j] == DOMAIN_W'(d))
+          domain_quiet[d] = 1'b0;
       end
     end
     owners_apart = 1'b1;
@@ -642,14 +637,14 @@ module fv_sync
   assert property (@(posedge clk) !rst_n || (stamped_ok && &record_ok));
   l_abandoned :
   assert property (@(posedge clk) !rst_n || !((abandoned[0] && !(records_idle[0] &&
-      none_sending[0] && !prev_valid[0])) || (abandoned[1] && !(records_idle[1] &&
-      none_sending[1] && !prev_valid[1]))));
+      none_sending[0] && domain_quiet[0])) || (abandoned[1] && !(records_idle[1] &&
+      none_sending[1] && domain_quiet[1]))));
   l_reported :
   assert property (@(posedge clk) !rst_n || watch_reported || (carrier == '0 && !watch_record));
   l_owner :
   assert property (@(posedge clk) !rst_n || (&owner_ok && owners_apart));
   l_pair :
-  assert property (@(posedge clk) !rst_n || !(sequencer inside {2'd1, 2'd2}) ||
+  assert property (@(posedge clk) !rst_n || !(sequencer inside {3'd1, 3'd2, 3'd3}) ||
       (rx_waiting && rx_key_last.domain == pair_domain && 32'(pair_domain) < ND &&
        (rx_key_last.msg_type == MSG_FOLLOW_UP ||
         (rx_key_last.msg_type == MSG_SYNC && !rx_key_last.two_step)) &&
@@ -677,11 +672,11 @@ module fv_sync
       end
       // b) current holders before the chain belong to the held Sync
       if (carrier[j] && !job_stale[j] && job_state[j] < JS_TDIFF &&
-          (previous[j] ? prev_sequence[watch_domain] : held_sequence[watch_domain]) != watch_ref)
+          (old[j] ? bank_sequence[watch_domain][job_gen[j]] : held_sequence[watch_domain]) != watch_ref)
         ctx_own[1] = 1'b0;
       if (reading[j] && held_sequence[watch_domain] != watch_ref) ctx_own[1] = 1'b0;
       // c) a stale record write is on the port and no record of it is stamped.
-      // A job of the previous relay waits in the record write state without
+      // A job of an old relay waits in the record write state without
       // raising its write, and leaves once it is stale. A job of the current
       // relay that lost its port or record is stale with its relay still
       // current, and the context of that relay may then be ready.
@@ -692,7 +687,7 @@ module fv_sync
           context_gen == gen[context_domain] && job_gen[j] != gen[job_domain[j]])
         ctx_own[2] = 1'b0;
       for (int k = 0; k < JOBS; k++) begin
-        if (k != j && stale_write && !job_stale[k] && !previous[k] &&
+        if (k != j && stale_write && !job_stale[k] && !old[k] &&
             job_port[k] == job_port[j] && job_domain[k] == job_domain[j] &&
             (job_kind[k] == 2'(JOB_PORT) || job_kind[k] == 2'(JOB_RECORD)) &&
             job_state[k] >= JS_RECORD_READ && job_state[k] <= JS_TX)
@@ -715,18 +710,23 @@ module fv_sync
     // d) a ready context of the current generation holds the held Sync
     if (context_ready && !(context_gen == gen[context_domain] ?
         context_sequence == held_sequence[context_domain] :
-        (prev_valid[context_domain] && context_gen == gen[context_domain] - 2'd1 &&
-         context_sequence == prev_sequence[context_domain]))) ctx_own[3] = 1'b0;
-    // e) word 0 of a relaying domain holds its upstream sequenceId
+        context_sequence == bank_sequence[context_domain][context_gen])) ctx_own[3] = 1'b0;
+    // e) word 0 of the bank of a paired relay holds its upstream sequenceId
     for (int d = 0; d < ND; d++) begin
-      if (sync_state[d] == 2'(SS_PAIRED) && upstream_sequence[d] != held_sequence[d])
+      logic entries;
+      entries = 1'b0;
+      if (sync_state[d] == 2'(SS_PAIRED) && bank_sequence[d][gen[d]] != held_sequence[d])
         ctx_own[4] = 1'b0;
       if (relay_ok[d] && sync_state[d] != 2'(SS_PAIRED)) ctx_own[4] = 1'b0;
-      // the terms word of each live relay's bank holds its upstream sequenceId
-      if (relay_ok[d] && terms_sequence[d][gen[d][0]] != held_sequence[d]) ctx_own[4] = 1'b0;
-      if (prev_valid[d] && terms_sequence[d][!gen[d][0]] != prev_sequence[d]) ctx_own[4] = 1'b0;
+      // an old-relay entry names a bank other than the current one, whose word
+      // 0 holds the entry's upstream sequenceId
+      for (int p = 0; p < NP; p++) begin
+        if (old_valid[p][d] && (old_bank[p][d] == gen[d] ||
+            bank_sequence[d][old_bank[p][d]] != old_sequence[p][d])) ctx_own[4] = 1'b0;
+        if (old_valid[p][d]) entries = 1'b1;
+      end
       // so a reload never takes the anchor path of a grandmaster domain
-      if ((sync_state[d] != 2'(SS_NONE) || prev_valid[d]) && !slave_valid[d]) ctx_own[4] = 1'b0;
+      if ((sync_state[d] != 2'(SS_NONE) || entries) && !slave_valid[d]) ctx_own[4] = 1'b0;
     end
     // g) no Follow_Up job runs while the loader reloads
     for (int j = 0; j < JOBS; j++) begin
@@ -734,11 +734,13 @@ module fv_sync
         ctx_own[6] = 1'b0;
     end
     // h) the pairing write carries the held sequenceId
-    if ((sequencer == 2'd2 || sequencer == 2'd3) && (context_sequence != held_sequence[pair_domain] ||
+    if (sequencer >= 3'd2 && (context_sequence != held_sequence[pair_domain] ||
         sync_state[pair_domain] != 2'(SS_HELD)))
       ctx_own[7] = 1'b0;
-    if ((sequencer == 2'd2 || sequencer == 2'd3) && loader_state != 3'd2) ctx_own[7] = 1'b0;
-    if (ctx_locked && ctx_locked_source == 3'd0 && !(sequencer == 2'd2 || sequencer == 2'd3))
+    if (sequencer >= 3'd2 && loader_state != 3'd2) ctx_own[7] = 1'b0;
+    if (sequencer == 3'd3 && bank_sequence[pair_domain][gen[pair_domain]] != held_sequence[pair_domain])
+      ctx_own[7] = 1'b0;
+    if (ctx_locked && ctx_locked_source == 3'd0 && sequencer < 3'd2)
       ctx_own[7] = 1'b0;
     if (ctx_locked && ctx_locked_source == 3'd1 && !(loader_state >= 3'd3 && loader_state <= 3'd6))
       ctx_own[7] = 1'b0;
@@ -756,12 +758,10 @@ module fv_sync
             job_kind[k] == 2'(JOB_FUP) && job_state[k] != JS_IDLE)
           ctx_own[8] = 1'b0;
       end
-      // A Follow_Up job belongs to the current relay, which has no terms yet, or
-      // it was cleared with no previous relay left, so its terms word write can
-      // never land in the bank of a previous relay
+      // A Follow_Up job that is not stale belongs to the current relay, which
+      // has no terms yet
       if (job_kind[j] == 2'(JOB_FUP) && job_state[j] != JS_IDLE &&
-          (relay_ok[job_domain[j]] || (job_stale[j] ? prev_valid[job_domain[j]] :
-                                       (job_gen[j] != gen[job_domain[j]] ||
+          (relay_ok[job_domain[j]] || (!job_stale[j] && (job_gen[j] != gen[job_domain[j]] ||
                                         sync_state[job_domain[j]] != 2'(SS_PAIRED)))))
         ctx_own[8] = 1'b0;
     end
@@ -770,7 +770,7 @@ module fv_sync
     if ((loader_state == LD_DRAIN || loader_state == 3'd4 || loader_state == 3'd2) &&
         read_pending && dest_kind != 2'd0)
       ctx_own[9] = 1'b0;
-    if ((loader_state == 3'd4 && loader_got != '0) || (loader_state == 3'd5 && loader_got[1]) ||
+    if ((loader_state == 3'd4 && loader_got[0]) || (loader_state == 3'd5 && loader_got[1]) ||
         loader_state == 3'd7)
       ctx_own[9] = 1'b0;
     // k) nothing uses the context while it is handed over or reloaded
@@ -786,7 +786,7 @@ module fv_sync
               (loader_state == LD_IDLE || loader_state == LD_DRAIN)))
           ctx_own[0] = 1'b0;
         if (!job_stale[j] && !(context_gen == job_gen[j] &&
-                               context_sequence == (previous[j] ? prev_sequence[job_domain[j]] :
+                               context_sequence == (old[j] ? bank_sequence[job_domain[j]][job_gen[j]] :
                                                     held_sequence[job_domain[j]])))
           ctx_own[0] = 1'b0;
       end
@@ -794,15 +794,12 @@ module fv_sync
     // m) the Follow_Up job of a pairing waits for its ingress word
     if (loader_state == 3'd3 && context_ingress_ok) ctx_own[9] = 1'b0;
     for (int j = 0; j < JOBS; j++) begin
-      if (loader_state == 3'd3 && (job_state[j] >= 5'd27 ||
+      if (loader_state == 3'd3 && (job_state[j] >= JS_SERVO ||
           (job_kind[j] == 2'(JOB_FUP) && job_state[j] == JS_INGRESS_WRITE))) ctx_own[9] = 1'b0;
     end
-    // f) a reload that got the terms word of a live relay
-    if (loader_state == LD_WAIT && loader_got[1] && loader_gen == gen[loader_domain] &&
-        relay_ok[loader_domain] && context_sequence != held_sequence[loader_domain]) ctx_own[5] = 1'b0;
-    if (loader_state == LD_WAIT && loader_got[1] && loader_gen == gen[loader_domain] - 2'd1 &&
-        prev_valid[loader_domain] && context_sequence != prev_sequence[loader_domain])
-      ctx_own[5] = 1'b0;
+    // f) a reload that got word 0 of its bank holds that word's sequenceId
+    if ((loader_state == 3'd5 || loader_state == LD_WAIT) && loader_got[0] &&
+        context_sequence != bank_sequence[loader_domain][loader_gen]) ctx_own[5] = 1'b0;
   end
 
   l_context :

@@ -5,7 +5,8 @@ module fv_sync_dut
     localparam wc_cfg_t CFG = WC_CFG_SMALL,
     localparam int unsigned NP = CFG.num_ports,
     localparam int unsigned ND = CFG.num_domains,
-    localparam int unsigned JOBS = 3
+    localparam int unsigned JOBS = 3,
+    localparam int unsigned GEN_W = RELAY_BANK_W
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -55,18 +56,18 @@ module fv_sync_dut
     output logic              [DOMAIN_W-1:0] relay_domain,
 
     // Internal state for the proof lemmas
-    output logic [    JOBS-1:0][         4:0]      job_state,
+    output logic [    JOBS-1:0][         5:0]      job_state,
     output logic [    JOBS-1:0][         1:0]      job_kind,
     output logic [    JOBS-1:0][  PORT_W-1:0]      job_port,
     output logic [    JOBS-1:0][DOMAIN_W-1:0]      job_domain,
     output logic [    JOBS-1:0][        15:0]      job_sequence,
     output logic [    JOBS-1:0]                    job_stale,
-    output logic [    JOBS-1:0][         1:0]      job_gen,
+    output logic [    JOBS-1:0][   GEN_W-1:0]      job_gen,
     output logic [    JOBS-1:0]                    job_one_step,
     output logic [    JOBS-1:0]                    job_origin,
     output logic [      ND-1:0]                    origin_pending,
     output logic [      ND-1:0]                    slave_valid,
-    output logic [      ND-1:0][         1:0]      gen,
+    output logic [      ND-1:0][   GEN_W-1:0]      gen,
     output logic [      ND-1:0][        15:0]      held_sequence,
     output logic [      ND-1:0][         1:0]      sync_state,
     output logic [      NP-1:0][      ND-1:0][1:0] pd_state,
@@ -87,20 +88,20 @@ module fv_sync_dut
     output logic                                   context_ready,
     output logic                                   context_idle,
     output logic                                   context_ingress_ok,
-    output logic [         1:0]                    context_gen,
+    output logic [   GEN_W-1:0]                    context_gen,
     output logic [         2:0]                    loader_state,
-    output logic [         1:0]                    loader_gen,
+    output logic [   GEN_W-1:0]                    loader_gen,
     output logic [         1:0]                    loader_got,
-    output logic [      ND-1:0]                    prev_valid,
-    output logic [      ND-1:0][        15:0]      prev_sequence,
-    output logic [      NP-1:0][      ND-1:0]      prev_sent,
+    output logic [      NP-1:0][      ND-1:0]      old_valid,
+    output logic [      NP-1:0][      ND-1:0][GEN_W-1:0] old_bank,
+    output logic [      NP-1:0][      ND-1:0][15:0] old_sequence,
     output logic [      ND-1:0]                    relay_ok,
     output logic [         1:0]                    dest_read_ptr,
     output logic [         1:0]                    dest_write_ptr,
     output logic [         1:0]                    txq_count,
     output logic                                   txq_read_ptr,
     output logic                                   txq_write_ptr,
-    output logic [         1:0]                    sequencer
+    output logic [         2:0]                    sequencer
 );
 
   wc_sync #(
@@ -195,15 +196,15 @@ module fv_sync_dut
     assign gen[d] = dut.control.gen[d];
     assign held_sequence[d] = dut.held_sequence[d];
     assign sync_state[d] = dut.sync_state[d];
-    assign prev_valid[d] = dut.prev_valid[d];
-    assign prev_sequence[d] = dut.prev_sequence[d];
   end
 
-  // Relay records
+  // Relay records and old-relay entries
   for (genvar p = 0; p < NP; p++) begin : g_port
     for (genvar d = 0; d < ND; d++) begin : g_domain
-      assign pd_state[p][d]  = dut.pd_state[p][d];
-      assign prev_sent[p][d] = dut.control.prev_sent[p][d];
+      assign pd_state[p][d] = dut.pd_state[p][d];
+      assign old_valid[p][d] = dut.control.domains.old_valid[p][d];
+      assign old_bank[p][d] = dut.control.domains.old_bank[p][d];
+      assign old_sequence[p][d] = dut.control.domains.old_sequence[p][d];
     end
   end
 
