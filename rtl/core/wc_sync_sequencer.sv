@@ -23,6 +23,7 @@ module wc_sync_sequencer
     input wc_sync_state_e                    sync_state          [  ND],
     input logic              [    GEN_W-1:0] gen                 [  ND],
     input logic              [    GEN_W-1:0] bank_next           [  ND],
+    input logic                              bank_found          [  ND],
     input logic                              ingress_ok          [  ND],
     input logic                              relay_ok            [  ND],
     input logic                              stamped_any         [  ND],
@@ -71,12 +72,13 @@ module wc_sync_sequencer
     output logic       rx_ready,
     output logic       rx_one_step,
 
-    input  logic       rpt_valid,
-    input  wc_tx_rpt_t rpt,
-    output logic       rpt_ready,
-    output logic       report_match,
-    output logic       report_old,
-    output logic       report_ends,
+    input  logic       [ND-1:0] request_waiting,
+    input  logic                rpt_valid,
+    input  wc_tx_rpt_t          rpt,
+    output logic                rpt_ready,
+    output logic                report_match,
+    output logic                report_old,
+    output logic                report_ends,
 
     output action_e                   action,
     output logic       [DOMAIN_W-1:0] action_domain,
@@ -131,6 +133,18 @@ module wc_sync_sequencer
     end
   end
 
+  // A new Sync of the domain also waits while a Sync report of the domain
+  // waits on rpt_valid. Its shift would find the reported port's old entry
+  // still full and drop the record of that port's next Sync, which is safe
+  // only while the report hold below keeps that Sync a flag in wc_msg.
+  logic report_wait[ND];
+
+  always_comb begin
+    for (int d = 0; d < ND; d++) begin
+      report_wait[d] = rpt_valid && rpt.kind == TXK_SYNC && rpt.domain == DOMAIN_W'(d);
+    end
+  end
+
   // Ports that send one-step are requested after the prepare, all at once
   assign two_step_mask = eligible_mask[rx_domain] & ~(rx_one_step ? one_step_enable : '0);
   assign origin_two_step_mask = eligible_mask[action_domain] & ~one_step_enable;
@@ -171,7 +185,7 @@ module wc_sync_sequencer
         end
       end
       if (found) begin
-        if (tmr_free >= 2 && txq_free >= 1) action = ACT_CLEAR;
+        if (tmr_free >= 2 && txq_free >= 1 && bank_found[action_domain]) action = ACT_CLEAR;
       end else begin
         for (int d = ND - 1; d >= 0; d--) begin
           if (sync_timeout_pending[d]) begin
@@ -180,7 +194,8 @@ module wc_sync_sequencer
           end
         end
         if (found) begin
-          if (tmr_free >= 1 && txq_free >= 1 && cnt_free >= 1 && !domain_sending[action_domain])
+          if (tmr_free >= 1 && txq_free >= 1 && cnt_free >= 1 && !domain_sending[action_domain] &&
+              bank_found[action_domain])
             action = ACT_SYNC_TIMEOUT;
         end else begin
           for (int d = ND - 1; d >= 0; d--) begin
@@ -196,7 +211,8 @@ module wc_sync_sequencer
               if (origin_pending[d]) action_domain = DOMAIN_W'(d);
             end
             if (free_found && txq_free >= 1 && !domain_sending[action_domain] &&
-                !shift_wait[action_domain])
+                !shift_wait[action_domain] && !report_wait[action_domain] &&
+                bank_found[action_domain])
               action = ACT_ORIGIN;
           end else if (rx_valid) begin
             action_domain = rx_domain;
@@ -232,7 +248,8 @@ module wc_sync_sequencer
             end else if (is_sync && !second_look) begin
               // A one-step request of the old relay is taken before its words change
               if (free_found && tmr_free >= 2 && txq_free >= 1 && cnt_free >= 1 &&
-                  !domain_slot_sending[rx_domain] && !shift_wait[rx_domain])
+                  !domain_slot_sending[rx_domain] && !shift_wait[rx_domain] &&
+                  !report_wait[rx_domain] && bank_found[rx_domain])
                 action = ACT_SYNC;
             end else begin
               if (free_found && tmr_free >= 1 && ingress_ok[rx_domain]) action = ACT_PAIR;
@@ -293,6 +310,7 @@ module wc_sync_sequencer
 
   always_comb begin
     logic current_sent;
+    logic request_hold;
     current_sent = 1'b0;
     for (int p = 0; p < NP; p++) begin
       if (rpt_port == PORT_W'(p) && pd_state[p][rpt_domain] == PD_SENT) current_sent = 1'b1;
@@ -304,7 +322,16 @@ module wc_sync_sequencer
     // own flag decides, because ONE_STEP_ENABLE may have changed since the
     // request.
     report_ends = rpt.dropped || !rpt.two_step;
-    rpt_ready = running && sequencer == SQ_IDLE && !sequencer_claim &&
+    // A Sync report is taken only once every Sync request and withdrawal of
+    // its domain has been taken by wc_msg. wc_msg keeps the reported Sync's
+    // record until we take the report, so the port's next Sync stays a flag
+    // that such a request can still replace. A port whose old entry was full
+    // at the last shift dropped the record of that next Sync for this reason.
+    request_hold = 1'b0;
+    for (int d = 0; d < ND; d++) begin
+      if (rpt_domain == DOMAIN_W'(d) && request_waiting[d]) request_hold = rpt.kind == TXK_SYNC;
+    end
+    rpt_ready = running && sequencer == SQ_IDLE && !sequencer_claim && !request_hold &&
         (!report_match || report_ends || free_found);
     report_start = rpt_valid && rpt_ready && report_match && !report_ends;
   end

@@ -419,33 +419,26 @@ module tb_sync;
     end
   end
 
-  // Follow_Up information TLV as the builder reads it from the relay bank of
-  // the request, which must still belong to the Follow_Up's relay
+  // Follow_Up information TLV as the builder reads it back from the words
+  // stored with the request, which must be the upstream fields of its own Sync
   int unsigned fup_built_done = 0;
   int unsigned tlv_checks = 0;
 
   always @(posedge clk) begin
     while (fup_built_done < msg.fup_built.size()) begin
       wc_tx_req_t req;
-      wc_tx_body_fup_t body;
+      logic [FUP_TLV_W-1:0] built_tlv;
       int key;
       req = msg.fup_built[fup_built_done].req;
-      body = wc_tx_body_fup_t'(req.body);
+      built_tlv = msg.fup_built[fup_built_done].tlv;
       fup_built_done++;
       if (gm.owned[req.domain]) continue;
       key = info_key(req.domain, req.ref_id);
       if (!info.exists(key)) continue;
       tlv_checks++;
-      if (msg.fup_built[fup_built_done-1].bank_ref != req.ref_id ||
-          msg.fup_built[fup_built_done-1].tlv !== info[key].tlv) begin
-        fail($sformatf(
-             "Follow_Up of domain %0d Sync %0d built with bank %0d holding ref %0d and %s TLV fields",
-             req.domain,
-             req.ref_id,
-             body.bank,
-             msg.fup_built[fup_built_done-1].bank_ref,
-             msg.fup_built[fup_built_done-1].tlv === info[key].tlv ? "its" : "other"
-             ));
+      if (built_tlv !== info[key].tlv) begin
+        fail($sformatf("Follow_Up of domain %0d Sync %0d built with TLV fields %h, expected %h",
+                       req.domain, req.ref_id, built_tlv, info[key].tlv));
       end
     end
   end
@@ -3436,6 +3429,187 @@ module tb_sync;
     if (built_late < 4) fail("too few Follow_Ups of A were built after B paired");
   endtask
 
+  // The wc_msg model frees a port's Sync as soon as its report is raised. The
+  // late port holds Sync A's report until B's Follow_Ups for ports 1 to 3 are
+  // handed back and hold every job slot, so A's report waits on rpt_valid
+  // while B's Sync leaves the late port, and Sync C is offered meanwhile. When
+  // one slot frees, C must not be taken ahead of A's report, because B's
+  // record on the late port can only become an old relay once A's entry is
+  // empty. The late port must get the Follow_Ups of A, B and C.
+  task automatic test_report_wait();
+    int slave;
+    int late;
+    int stalled[3];
+    int unsigned waited;
+    logic [15:0] sequence_a;
+    logic [15:0] sequence_b;
+    logic [15:0] sequence_c;
+    slave = 0;
+    late = 9;
+    stalled = '{1, 2, 3};
+    for (int p = 0; p < NP; p++) begin
+      port_role[0][p] = (p == slave) ? ROLE_SLAVE :
+          (p inside {stalled, late}) ? ROLE_MASTER : ROLE_DISABLED;
+    end
+    msg.free_at_match = 1'b1;
+    rx_offer_at_once = 1'b1;
+    wait_cycles(20);
+    relay_round(0);
+    pause_round();
+    for (int round = 0; round < 4; round++) begin
+      msg.report_hold[late] = 5000 + $urandom_range(500);
+      sequence_a = next_sequence[0]++;
+      send_sync(0, slave, sequence_a);
+      wait_cycles(200);
+      msg.report_hold[late] = 0;
+      wait_cycles(100 + $urandom_range(400));
+      send_fup(0, slave, sequence_a);
+      wait_cycles(900);
+
+      // B's Follow_Ups for ports 1 to 3 meet full queues
+      @(negedge clk);
+      foreach (stalled[i]) begin
+        msg.fup_stall[stalled[i]] = 1'b1;
+        msg.fill_fup_queue(stalled[i], 0);
+      end
+      sequence_b = next_sequence[0]++;
+      send_sync(0, slave, sequence_b);
+      wait_cycles(300);
+      send_fup(0, slave, sequence_b);
+      wait_rx_idle();
+
+      // A's report is raised and B's Sync leaves the late port
+      waited = 0;
+      while (!(msg.rpt_valid && msg.rpt.port == PORT_W'(late) && msg.rpt.ref_id == sequence_a) &&
+             waited < 8000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 8000) fail("A's report on the late port was not raised");
+      while (!(msg.in_flight[late][0] && !msg.pending[late][0].valid) && waited < 8000) begin
+        @(posedge clk);
+        waited++;
+      end
+      sequence_c = next_sequence[0]++;
+      send_sync(0, slave, sequence_c);
+      wait_cycles(300);
+      if (!(msg.rpt_valid && msg.rpt.ref_id == sequence_a) || rx_queue.size() == 0) begin
+        fail("A's report and Sync C did not both wait for a job slot");
+      end
+
+      // One slot frees, then the others
+      @(negedge clk);
+      msg.fup_stall[stalled[0]] = 1'b0;
+      wait_cycles(300);
+      @(negedge clk);
+      foreach (stalled[i]) msg.fup_stall[stalled[i]] = 1'b0;
+      wait_rx_idle();
+      wait_cycles(300);
+      send_fup(0, slave, sequence_c);
+      pause_round();
+      $display("round %0d: Follow_Ups on the late port: A %0d, B %0d, C %0d", round,
+               followups_of_port(0, sequence_a, late), followups_of_port(0, sequence_b, late),
+               followups_of_port(0, sequence_c, late));
+      if (followups_of_port(0, sequence_a, late) != 1) fail("no Follow_Up of A on the late port");
+      if (followups_of_port(0, sequence_b, late) != 1) fail("no Follow_Up of B on the late port");
+      if (followups_of_port(0, sequence_c, late) != 1) fail("no Follow_Up of C on the late port");
+    end
+    rx_offer_at_once = 1'b0;
+  endtask
+
+  // Relays of a port and domain taken for one port by wc_msg's MAC model
+  function automatic int sent_on_port(input int domain, input logic [15:0] ref_id,
+                                      input int port);
+    int found;
+    found = 0;
+    foreach (msg.sent[k]) begin
+      if (k / 1048576 == port && (k / 65536) % 16 == domain && msg.sent[k].ref_id == ref_id)
+        found++;
+    end
+    return found;
+  endfunction
+
+  // The late port keeps A's report back, so B waits there as a flag while A
+  // is the port's old relay. Sync C is taken, and wc_msg takes no request for
+  // about 60 cycles while A's report is raised. A's report must not be taken
+  // before C's request, because C's shift dropped B's record on the late port
+  // and only C replacing B's flag keeps B from leaving without a Follow_Up.
+  task automatic test_report_race();
+    int slave;
+    int late;
+    int unsigned waited;
+    int unsigned replaced;
+    bit report_seen;
+    logic [15:0] sequence_a;
+    logic [15:0] sequence_b;
+    logic [15:0] sequence_c;
+    slave = 0;
+    late  = 9;
+    set_roles(0, slave, NP - 1);
+    rx_offer_at_once = 1'b1;
+    wait_cycles(20);
+    relay_round(0);
+    pause_round();
+    for (int round = 0; round < 4; round++) begin
+      replaced = msg.replaced;
+      msg.report_block[late] = 1'b1;
+      sequence_a = next_sequence[0]++;
+      send_sync(0, slave, sequence_a);
+      wait_cycles(100 + $urandom_range(300));
+      send_fup(0, slave, sequence_a);
+      wait_cycles(900);
+
+      // B pairs and waits on the late port behind A
+      sequence_b = next_sequence[0]++;
+      send_sync(0, slave, sequence_b);
+      wait_cycles(100 + $urandom_range(300));
+      send_fup(0, slave, sequence_b);
+      wait_rx_idle();
+      wait_cycles(900);
+      if (!(msg.pending[late][0].valid && msg.pending[late][0].ref_id == sequence_b)) begin
+        fail("B does not wait on the late port");
+      end
+
+      // C is taken, then wc_msg stalls its requests while A's report is raised
+      sequence_c = next_sequence[0]++;
+      send_sync(0, slave, sequence_c);
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!(rx_valid && rx_ready && rx.msg_type == MSG_SYNC &&
+                   rx.sequence_id == sequence_c) && waited < 4000);
+      if (waited >= 4000) fail("Sync C was not taken");
+      msg.tx_stall = 1'b1;
+      report_seen = 1'b0;
+      for (int c = 0; c < 60; c++) begin
+        @(negedge clk);
+        if (c == 3 + round) msg.report_block[late] = 1'b0;
+        if (msg.rpt_valid && msg.rpt.port == PORT_W'(late) && msg.rpt.ref_id == sequence_a) begin
+          report_seen = 1'b1;
+        end
+      end
+      msg.tx_stall = 1'b0;
+      if (!report_seen) fail("A's report was not raised while C's request waited");
+
+      wait_cycles(200 + $urandom_range(300));
+      send_fup(0, slave, sequence_c);
+      pause_round();
+      $display("round %0d: late port Follow_Ups A %0d, C %0d, B sent %0d with %0d Follow_Ups, replaced %0d",
+               round, followups_of_port(0, sequence_a, late),
+               followups_of_port(0, sequence_c, late), sent_on_port(0, sequence_b, late),
+               followups_of_port(0, sequence_b, late), msg.replaced - replaced);
+      if (followups_of_port(0, sequence_a, late) != 1) fail("no Follow_Up of A on the late port");
+      if (followups_of_port(0, sequence_c, late) != 1) fail("no Follow_Up of C on the late port");
+      if (sent_on_port(0, sequence_b, late) != 0) begin
+        if (followups_of_port(0, sequence_b, late) != 1) fail("B left the late port without its Follow_Up");
+      end else if (msg.replaced == replaced) begin
+        fail("B neither left the late port nor was replaced");
+      end
+    end
+    rx_offer_at_once = 1'b0;
+  endtask
+
   task automatic run_test(input string name);
     $display("test %s", name);
     case (name)
@@ -3470,6 +3644,8 @@ module tb_sync;
       "stall_others": test_stall_others();
       "old_relay": test_old_relay();
       "old_tlv": test_old_tlv();
+      "report_wait": test_report_wait();
+      "report_race": test_report_race();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -1,7 +1,7 @@
 // Model of wc_msg as the Sync relay sees it: transmit requests with their own
 // sequenceIds, one Sync of a port and domain in flight, Follow_Ups queued two
-// deep and built with the TLV of their relay bank, egress reports, the context
-// RAM, receipt timers and the counter and timer queues
+// deep with the TLV fields of their request, egress reports, the context RAM,
+// receipt timers and the counter and timer queues
 module tb_sync_msg
   import wc_pkg::*;
   import tb_sync_pkg::*;
@@ -73,10 +73,11 @@ module tb_sync_msg
     logic [COUNT_W-1:0] count;
   } tx_log_t;
 
-  // A Follow_Up taken and waiting to be built, and one built: the TLV fields
-  // and ref_id of word 0 of its relay bank as the builder read them
+  // A Follow_Up taken and waiting to be built, with the TLV fields stored
+  // apart from its body, and one built with the TLV fields read back
   typedef struct {
     wc_tx_req_t req;
+    logic [FUP_TLV_W-1:0] tlv;
     longint unsigned due;
     logic filler;
   } fup_wait_t;
@@ -84,8 +85,7 @@ module tb_sync_msg
   typedef struct {
     wc_tx_req_t req;
     longint unsigned cycle;
-    logic [143:0] tlv;
-    logic [15:0] bank_ref;
+    logic [FUP_TLV_W-1:0] tlv;
   } fup_built_t;
 
   // A one-step Sync that left one-step: its slot values and the stamp of its SFD
@@ -104,6 +104,8 @@ module tb_sync_msg
   int unsigned                      onestep_ready_delay = 0;
   int unsigned                      ctx_ready_percent = 80;
   int unsigned                      rpt_ready_hold = 0;
+  bit                               free_at_match = 1'b0;
+  bit                               tx_stall = 1'b0;
   int unsigned                      drop_percent = 0;
   int unsigned                      fallback_percent = 0;
   int unsigned                      duplicate_percent = 0;
@@ -113,6 +115,7 @@ module tb_sync_msg
   int unsigned                      tmr_ready_percent = 70;
   longint unsigned                  send_hold                   [ NP];
   longint unsigned                  report_hold                 [ NP];
+  bit                               report_block                [ NP];
   longint unsigned                  fup_timeout_cycles = 6000;
   longint unsigned                  sync_interval_cycles        [ ND];
   longint unsigned                  sync_timeout_cycles = 40000;
@@ -192,7 +195,7 @@ module tb_sync_msg
 
   assign offered_body = wc_tx_body_onestep_t'(tx.body);
   assign onestep_offer = tx_valid && !tx.cancel && tx.kind == TXK_SYNC && offered_body.one_step;
-  assign tx_ready = tx_ready_random &&
+  assign tx_ready = tx_ready_random && !tx_stall &&
       !(onestep_offer && onestep_ready_delay != 0 && onestep_offered < onestep_ready_delay);
 
   always_comb begin
@@ -209,6 +212,7 @@ module tb_sync_msg
   task automatic fill_fup_queue(input int port, input int domain);
     fup_wait_t filler;
     filler.req = '0;
+    filler.tlv = '0;
     filler.due = 0;
     filler.filler = 1'b1;
     while (fup_waiting[port][domain].size() < 2) fup_waiting[port][domain].push_back(filler);
@@ -230,6 +234,7 @@ module tb_sync_msg
     for (int p = 0; p < NP; p++) begin
       send_hold[p]   = 0;
       report_hold[p] = 0;
+      report_block[p] = 1'b0;
       fup_stall[p]   = 1'b0;
       for (int d = 0; d < ND; d++) fup_queued[p][d] = 0;
       for (int d = 0; d < ND; d++) begin
@@ -300,6 +305,7 @@ module tb_sync_msg
         entry.now_units = to_units(now);
         entry.count = count;
         if (tx.kind == TXK_FOLLOW_UP) begin
+          body_view_fup = wc_tx_body_fup_t'(tx.body);
           fup_log.push_back(entry);
           for (int i = handed_back.size() - 1; i >= 0; i--) begin
             if (handed_back[i] == tx) handed_back.delete(i);
@@ -308,6 +314,7 @@ module tb_sync_msg
             if (tx.port_mask[p]) begin
               fup_wait_t waiting;
               waiting.req = tx;
+              waiting.tlv = body_view_fup.tlv;
               waiting.due = cycle + 2 + $urandom_range(20);
               waiting.filler = 1'b0;
               fup_waiting[p][tx.domain].push_back(waiting);
@@ -336,7 +343,7 @@ module tb_sync_msg
         end
       end
 
-      // Follow_Ups are built in order, with the TLV fields of their relay bank
+      // Follow_Ups are built in order, with the TLV fields stored at the take
       for (int p = 0; p < NP; p++) begin
         for (int d = 0; d < ND; d++) begin
           if (!port_up[p]) fup_waiting[p][d].delete();
@@ -344,15 +351,11 @@ module tb_sync_msg
               fup_waiting[p][d][0].due <= cycle) begin
             fup_wait_t  waiting;
             fup_built_t built;
-            logic [CTX_DATA_W-1:0] word0;
             waiting = fup_waiting[p][d].pop_front();
             if (!waiting.filler) begin
-              body_view_fup = wc_tx_body_fup_t'(waiting.req.body);
-              word0 = mem[ctx_relay_addr(DOMAIN_W'(d), body_view_fup.bank, 1'b0)];
               built.req = waiting.req;
               built.cycle = cycle;
-              built.tlv = word0[143:0];
-              built.bank_ref = word0[239:224];
+              built.tlv = waiting.tlv;
               fup_built.push_back(built);
             end
             if (fup_waiting[p][d].size() != 0 && fup_waiting[p][d][0].due < cycle + 2) begin
@@ -363,8 +366,10 @@ module tb_sync_msg
         end
       end
 
-      // Syncs leave their ports, one of a port and domain in flight: the next
-      // waits until the report of the one before has been taken
+      // Syncs leave their ports, one of a port and domain in flight. As in
+      // wc_msg, the next waits until the report of the one before has been
+      // taken by the relay. With free_at_match set it may leave once that
+      // report is raised, as an earlier wc_msg allowed.
       for (int p = 0; p < NP; p++) begin
         for (int d = 0; d < ND; d++) begin
           if (!port_up[p]) in_flight[p][d] = 1'b0;
@@ -430,9 +435,27 @@ module tb_sync_msg
         end
         void'(reports.pop_front());
         rpt_valid <= 1'b0;
-      end else if (!rpt_valid && reports.size() != 0 && reports[0].due <= cycle) begin
+      end else if (!rpt_valid && reports.size() != 0) begin
+        // The first report due whose port is not blocked is raised
+        for (int i = 0; i < reports.size(); i++) begin
+          if (reports[i].due > cycle) break;
+          if (!report_block[reports[i].rpt.port]) begin
+            report_t chosen;
+            chosen = reports[i];
+            reports.delete(i);
+            reports.push_front(chosen);
+            break;
+          end
+        end
+      end
+      if (!rpt_valid && reports.size() != 0 && reports[0].due <= cycle &&
+          !report_block[reports[0].rpt.port]) begin
         rpt_valid <= 1'b1;
         rpt <= reports[0].rpt;
+        if (free_at_match && next_sequence[reports[0].rpt.port][reports[0].rpt.domain] ==
+                                 reports[0].rpt.sequence_id + 16'd1) begin
+          in_flight[reports[0].rpt.port][reports[0].rpt.domain] = 1'b0;
+        end
       end
 
       // Context RAM
