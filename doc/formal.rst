@@ -355,7 +355,9 @@ keep their own tracking flags. The testbenches ``tb_fv_sync`` and
 environment rules, whose assumptions are checked as assertions in simulation.
 ``tb_fv_sync`` watches every port, domain and sequenceId below 32 with one
 checker each, which over 200,000 cycles sees about 50 of the 300 Follow_Ups. A
-reset is applied in mid-traffic. The tests are listed in
+reset is applied in mid-traffic. One egress report in five comes 150 to 750
+cycles late, after the next Syncs of its domain, so that 20 to 45 reports of
+a run are taken by an old-relay entry (the test fails with fewer than 5). The tests are listed in
 ``dv/formal/tests.list`` and run with the unit tests.
 
 .. list-table::

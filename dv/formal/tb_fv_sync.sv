@@ -98,6 +98,7 @@ module tb_fv_sync;
   int low_fups = 0;
   int timeouts = 0;
   int reports = 0;
+  int old_reports = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -109,24 +110,36 @@ module tb_fv_sync;
       end
       if (harness.tx.kind == TXK_SYNC && !harness.tx.cancel) begin
         for (int p = 0; p < NP; p++) begin
+          // One report in five comes after the next Syncs, for the old relays
           if (harness.tx.port_mask[p] && !chance(5)) begin
             pending.push_back('{p, int'(harness.tx.domain), harness.tx.ref_id,
-                              cycle + 2 + int'($urandom % 40)});
+                              cycle + (chance(20) ? 150 + int'($urandom % 600) :
+                                       2 + int'($urandom % 40))});
           end
         end
       end
     end
     if (rst_n && harness.timeout_taken) timeouts <= timeouts + 1;
+    if (rst_n && rpt_valid && harness.rpt_ready && harness.dut.dut.control.report_match &&
+        harness.dut.dut.control.report_old) begin
+      old_reports <= old_reports + 1;
+    end
   end
 
   // Report channel, held until taken
   task automatic drive_report();
+    int due;
     if (rpt_valid && !harness.rpt_ready) return;
     rpt_valid <= 1'b0;
     if (rpt_valid && harness.rpt_ready) reports <= reports + 1;
-    if (pending.size() > 0 && pending[0].due <= cycle && chance(60)) begin
+    due = -1;
+    foreach (pending[i]) begin
+      if (due < 0 && pending[i].due <= cycle) due = i;
+    end
+    if (due >= 0 && chance(60)) begin
       pending_t head;
-      head = pending.pop_front();
+      head = pending[due];
+      pending.delete(due);
       rpt_valid <= 1'b1;
       rpt <= '0;
       rpt.kind <= TXK_SYNC;
@@ -298,9 +311,13 @@ module tb_fv_sync;
     wait (cycle == CYCLES);
     $display("Follow_Ups %0d (%0d seen by the checkers, %0d of the harness triple)", fups,
              low_fups, watched_fups);
-    $display("reports %0d, receipt timeouts taken %0d", reports, timeouts);
-    if (fups < 100 || timeouts < 10 || low_fups < 20) $error("too little traffic for the checks");
-    else $display("TEST PASSED");
+    $display("reports %0d (%0d of old relays), receipt timeouts taken %0d", reports, old_reports,
+             timeouts);
+    if (fups < 100 || timeouts < 10 || low_fups < 20 || old_reports < 5) begin
+      $error("too little traffic for the checks");
+    end else begin
+      $display("TEST PASSED");
+    end
     $finish;
   end
 
