@@ -666,11 +666,16 @@ nothing to prove.
 The table gives the CPU seconds of each proof run, measured one at a time
 with ``sby`` on the shared 8-core machine at a load of 20 to 40. The five
 k-induction runs of the pairing took 548 CPU seconds with yices and 118 with
-bitwuzla, so they use bitwuzla. The two BMC runs stay on yices, because
+bitwuzla before the relay banks, so they use bitwuzla. The two BMC runs stay on yices, because
 bitwuzla took 51 CPU seconds against 16 for ``sync_pairing_taken_offered``
 and was stopped at 92 CPU seconds on ``slot`` (64 with yices). ``abc pdr`` on
 ``sync_pairing_ref`` had not finished after 264 CPU seconds. The depths are
 unchanged. Work folders are placed under ``build/formal``.
+
+The pairing runs grew from about 25 to 200 to 250 CPU seconds each when the
+relay moved to 16 banks a domain, and the harness with it to the word 0
+sequenceId of all 32 banks. Their figures in the table were taken by ``make formal`` with all proofs in parallel on a machine at a
+load of about 65 on 8 cores, so they are on the high side.
 
 .. list-table::
    :header-rows: 1
@@ -682,12 +687,12 @@ unchanged. Work folders are placed under ``build/formal``.
    * - ``sync_pairing_taken_offered``
      - smtbmc yices, BMC
      - 24
-     - 16
+     - 37
    * - ``sync_pairing_one_port``, ``_after_report``, ``_ref``, ``_once``,
        ``_abandoned``
      - smtbmc bitwuzla, k-induction
      - 4
-     - 20, 24, 25, 25, 24 (yices: 79, 98, 131, 106, 134)
+     - 196, 238, 252, 217, 252
    * - ``msg_guard``
      - abc pdr
      - unbounded
