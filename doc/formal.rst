@@ -176,9 +176,9 @@ job of that port needs a new relay first.
      - Until the watched report arrives, no job and no written record holds the
        watched sequenceId for the watched port and domain.
    * - ``l_owner``
-     - A job that is not stale carries the current generation of its domain,
-       or the one before if it is a relay job of the domain's previous relay,
-       and such a job never writes a record. A relay job of the current relay
+     - A job that is not stale carries the current relay bank of its domain,
+       or, if it is a two-step relay job, the bank of an old relay, and a job
+       of an old relay never writes a record. A relay job of the current relay
        that is not stale finds its record idle or *busy*. No two such relay
        jobs share a port and domain.
    * - ``l_pair``
@@ -191,9 +191,21 @@ job of that port needs a new relay first.
        sequenceId, a current record job about to read such a record, a port job
        with the watched triple, or a job of the triple in the Follow_Up chain
        that will still send (current, or stale but already offering).
+   * - ``l_context``
+     - The loaded context, the pairing and the reloads agree with the relay
+       banks. Word 0 of the bank of a paired relay holds the held sequenceId,
+       and an old-relay entry never names the current bank and finds the
+       entry's upstream sequenceId in word 0 of its own bank. A ready context
+       holds the held sequenceId if it is of the current bank, and word 0 of
+       its bank otherwise. A relay job from its record read to its request,
+       and a job of the watched relay before that, use the sequenceId of their
+       own relay (the held one, or word 0 of their old bank). The pairing
+       writes carry the held sequenceId, and once the pairing moves on to
+       domain word 0, word 0 of its bank already holds it.
    * - ``l_abandoned``
-     - While a domain is abandoned, all its relay records are idle and no job
-       of the domain offers a Follow_Up.
+     - While a domain is abandoned, it holds no Sync, all its relay records
+       are idle, no old-relay entry is left, every job of the domain is stale,
+       and none offers a Follow_Up.
 
 Environment
 -----------
@@ -219,7 +231,8 @@ and of the receive and transmit pages.
    * - Context RAM
      - ``ctx_ready`` is free, and read data follows a granted read by one
        cycle. The harness stores the fields that steer the relay (record
-       sequenceId and generation, domain word 0 sequenceId). All other bits,
+       sequenceId and relay bank, and the upstream sequenceId in word 0 of every
+       relay bank). All other bits,
        and everything before the first write, read as free data.
    * - Dispatch (``rx``)
      - An offer is held unchanged until taken. It may be withdrawn after four
@@ -295,7 +308,8 @@ test on seeds 2 and 3.
      - induction fails
      - ``s_fup_once`` fires
    * - ``p_fup_not_abandoned``
-     - ``wc_sync``: the Sync receipt timeout no longer resets the domain
+     - ``wc_sync``: the Sync receipt timeout neither resets nor clears the
+       domain
      - induction fails
      - ``s_fup_not_abandoned`` fires
    * - ``p_fup_guard_valid``
@@ -341,7 +355,9 @@ keep their own tracking flags. The testbenches ``tb_fv_sync`` and
 environment rules, whose assumptions are checked as assertions in simulation.
 ``tb_fv_sync`` watches every port, domain and sequenceId below 32 with one
 checker each, which over 200,000 cycles sees about 50 of the 300 Follow_Ups. A
-reset is applied in mid-traffic. The tests are listed in
+reset is applied in mid-traffic. One egress report in five comes 150 to 750
+cycles late, after the next Syncs of its domain, so that 20 to 45 reports of
+a run are taken by an old-relay entry (the test fails with fewer than 5). The tests are listed in
 ``dv/formal/tests.list`` and run with the unit tests.
 
 .. list-table::
@@ -650,11 +666,16 @@ nothing to prove.
 The table gives the CPU seconds of each proof run, measured one at a time
 with ``sby`` on the shared 8-core machine at a load of 20 to 40. The five
 k-induction runs of the pairing took 548 CPU seconds with yices and 118 with
-bitwuzla, so they use bitwuzla. The two BMC runs stay on yices, because
+bitwuzla before the relay banks, so they use bitwuzla. The two BMC runs stay on yices, because
 bitwuzla took 51 CPU seconds against 16 for ``sync_pairing_taken_offered``
 and was stopped at 92 CPU seconds on ``slot`` (64 with yices). ``abc pdr`` on
 ``sync_pairing_ref`` had not finished after 264 CPU seconds. The depths are
 unchanged. Work folders are placed under ``build/formal``.
+
+The pairing runs grew from about 25 to 200 to 250 CPU seconds each when the
+relay moved to 16 banks a domain, and the harness with it to the word 0
+sequenceId of all 32 banks. Their figures in the table were taken by ``make formal`` with all proofs in parallel on a machine at a
+load of about 65 on 8 cores, so they are on the high side.
 
 .. list-table::
    :header-rows: 1
@@ -666,12 +687,12 @@ unchanged. Work folders are placed under ``build/formal``.
    * - ``sync_pairing_taken_offered``
      - smtbmc yices, BMC
      - 24
-     - 16
+     - 37
    * - ``sync_pairing_one_port``, ``_after_report``, ``_ref``, ``_once``,
        ``_abandoned``
      - smtbmc bitwuzla, k-induction
      - 4
-     - 20, 24, 25, 25, 24 (yices: 79, 98, 131, 106, 134)
+     - 196, 238, 252, 217, 252
    * - ``msg_guard``
      - abc pdr
      - unbounded
@@ -719,6 +740,10 @@ Not covered
 - The write of the Follow_Up guard by ``wc_msg_records`` (only a matched report
   of a two-step Sync sets it) and the step from a committed frame to the
   stream. The guard proof starts from the word that the builder reads.
+- The hand-back of a Follow_Up request (``tx_retry``). The ``wc_sync``
+  harness ties it low, so no job reaches its retry state in the proofs or in
+  ``tb_fv_sync``. The unit tests of ``wc_sync`` cover the hand-back, with a
+  stalled port among them.
 - One-step egress in ``wc_sync``. Its harness drives a zero register image,
   so no port has ``one_step_enable`` set and the one-step channel stays idle.
   The Follow_Up decision from a report's ``two_step`` is covered, since that
