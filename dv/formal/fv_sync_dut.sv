@@ -126,6 +126,9 @@ module fv_sync_dut
       .tx_ready        (tx_ready),
       // The proofs take every Follow_Up offered with tx_ready as sent
       .tx_retry        (1'b0),
+      // and no Sync request replaces a pending Sync in wc_msg
+      .tx_replace_valid(1'b0),
+      .tx_replace_ports('0),
       .rpt_valid       (rpt_valid),
       .rpt             (rpt),
       .rpt_ready       (rpt_ready),
