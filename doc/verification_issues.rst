@@ -64,14 +64,43 @@ Open items that are not test failures
   raised drops the write request. The write still completes, because the
   context arbiter keeps a raised request of the port.
 - The Sync pairing proof (``fv_sync``) ties ``gm_self`` low, holds the
-  register image at zero and ties ``tx_retry`` low, so origination, one-step
-  and the Follow_Up hand-back are outside it. It has no property that every
+  register image at zero and ties ``tx_retry`` and ``tx_replace_valid`` low,
+  so origination, one-step, the Follow_Up hand-back and the end of an
+  old-relay entry at a replacement in ``wc_msg`` are outside it. With two
+  ports and two domains it never names more than a few relay banks. It has no property that every
   two-step Sync gets its Follow_Up, none that a port whose record was cleared
   gets none, and none that a request stays unchanged until ``tx_ready``. A
   property of the last kind was tried and was undecided by induction, so it
   was left out, and the simulation assertion in ``wc_sync_jobs`` checks it.
   The guard proof (``msg_guard``) takes the guard word as free input, so the
   move of the current entry to the previous one is not proved.
+- A handed-back Follow_Up keeps its job slot while it waits. A hand-back
+  now needs two Follow_Ups of the port and domain already queued in
+  ``wc_msg``, which a stalled MAC alone does not give, but if handed-back
+  jobs of three domains of one port filled the three slots, the relay of
+  every port would wait until that port takes frames again. While several
+  handed-back jobs of different relays wait, the loader reloads their banks
+  in turn for as long as the stall lasts. Found by reading, not tested.
+- The Follow_Up guard of ``wc_msg`` names the last two Syncs of a port and
+  domain that left two-step. A Follow_Up of an older relay built after two
+  later two-step Syncs of its port have been reported would be refused and
+  counted. No test reaches it, and by reading it needs a port whose
+  completions come out of order. Found by reading.
+- A one-step Sync request leaves the pending two-step Syncs outside its mask,
+  which are then built with its ``ref_id``. Such a Sync is no longer matched
+  by ``wc_sync``'s check of the replaced Syncs against the domain's last
+  request. By reading this needs a relay with one-step ports only while a
+  two-step Sync of the previous relay still waits on a port that is neither
+  one-step nor ineligible, which the two-step request of the previous relay
+  rules out. Found by reading, not tested.
+- ``wc_msg_pending``'s Follow_Up queue and its TLV words are checked by
+  simulation (``msg_fup_queue``, ``msg_fup_tlv``) and assertions only, not
+  by a proof. No test makes the older Follow_Up leave between the TLV write
+  and the body write of a take.
+- ``sys_fup_stall`` reaches its case (a Follow_Up handed back, or queued,
+  behind port 8's stall) in three to five of its six rounds, depending on
+  the seed, because the window for the Pdelay_Resp that fills port 8's slot
+  is 40 to 60 ns wide. Rounds that miss it are not counted as passes.
 - ``sys_relay_stress`` judges a round by what was received when the slave
   port's receive FIFO overflows (receive specification, Drain). On a draft of
   the test, before the Follow_Up hand-back, one round overflowed behind two

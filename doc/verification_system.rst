@@ -251,11 +251,8 @@ Tests
        and each one it does not send is counted as replaced. Each Sync that
        left two-step gets exactly one Follow_Up with its sequenceId, domain,
        TLV, the origin of its own upstream Sync and its correction against
-       the residence at the pins, unless it was replaced before its
-       Follow_Up. The check still also excuses a Sync whose report may have
-       come after the Sync after the next was taken, a case that now gets its
-       Follow_Up and that ``sys_relay_late`` checks. The slave port counts
-       every frame, and each
+       the residence at the pins, unless its upstream Sync was replaced
+       before its Follow_Up. The slave port counts every frame, and each
        replaced Sync and its late Follow_Up as discards. A round with a
        receive overflow on the slave port is judged by what was received
      - Sync relay: Pairing, Consecutive Syncs, Transmit side: Replacement and

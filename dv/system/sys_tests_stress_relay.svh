@@ -4,11 +4,6 @@ localparam int RELAY_STRESS_ROUNDS = 80;
 localparam int RELAY_STRESS_SYNCS_MAX = 4;
 localparam int RELAY_STRESS_SYNC_BYTES = 64;
 
-// A report of a relayed Sync reaches the relay well within this time of the frame's SFD when no MAC
-// stalls, so a Sync that left earlier than this before the Sync after the next ended must get its
-// Follow_Up
-localparam real RELAY_STRESS_REPORT_NS = 1000.0;
-
 // Wire log of the gPTP frames of the current round
 typedef struct {
   logic [3:0]  msg_type;
@@ -63,7 +58,6 @@ int relay_stress_wire_fups;
 int relay_stress_replaced;
 int relay_stress_strict;
 int relay_stress_excused_unpaired;
-int relay_stress_excused_late;
 int relay_stress_stall_rounds;
 int relay_stress_background;
 int relay_stress_lossy_rounds;
@@ -196,8 +190,6 @@ task automatic relay_stress_check_port(input int m, input int round, input int c
     int next;
     int candidates;
     bit excused_unpaired;
-    bit excused_late;
-    bit must_last;
     int first;
     realtime sfd;
     sfd = relay_stress_wire[m][sync_index[s]].sfd;
@@ -216,41 +208,31 @@ task automatic relay_stress_check_port(input int m, input int round, input int c
         break;
       end
 
-    // The exceptions: an upstream Sync replaced before its Follow_Up, whose relays are abandoned
-    // (Pairing), and a report that returns after the Sync after the next is taken, which ends the
-    // relay (Consecutive Syncs). The take of that Sync can only be later than its end on the line,
-    // and without stalls the report comes soon after the SFD.
+    // The one exception: an upstream Sync replaced before its Follow_Up, whose relays are
+    // abandoned (Pairing)
     candidates = 0;
     excused_unpaired = 1'b0;
-    excused_late = 1'b0;
-    must_last = 1'b0;
     first = -1;
     for (int u = previous + 1; u < next; u++) begin
       if (relay_stress_end[u] >= sfd) continue;
       if (first < 0) first = u;
       candidates++;
       if (lossy || !relay_stress_paired[u]) excused_unpaired = 1'b1;
-      else if (u + 2 < count && (stalled || sfd + RELAY_STRESS_REPORT_NS >= relay_stress_end[u+2]))
-        excused_late = 1'b1;
-      else if (u + 2 >= count) must_last = 1'b1;
     end
     check(candidates > 0, $sformatf(
           "%s: Sync %0d at %.0f ns relays no upstream Sync between %0d and %0d", where,
           relay_stress_wire[m][sync_index[s]].seq, sfd, int'(base) + previous, int'(base) + next));
-    check(excused_unpaired || excused_late, $sformatf(
-          "%s: Sync %0d at %.0f ns left two-step with no Follow_Up, upstream Sync %0d to %0d%s",
+    check(excused_unpaired, $sformatf(
+          "%s: Sync %0d at %.0f ns left two-step with no Follow_Up, upstream Sync %0d to %0d",
           where, relay_stress_wire[m][sync_index[s]].seq, sfd, int'(base) + previous + 1,
-          int'(base) + next - 1, must_last ? ", no Sync after the next" : ""));
+          int'(base) + next - 1));
     if (excused_unpaired) relay_stress_excused_unpaired++;
-    else if (excused_late) relay_stress_excused_late++;
     if (first >= 0) previous = first;
   end
 
-  // Follow_Ups that were owed without any doubt
+  // Follow_Ups owed to Syncs of a round in which every upstream Sync paired
   foreach (sync_index[s])
-    if (mapped[s] >= 0 && !stalled && !lossy && (mapped[s] + 2 >= count ||
-        relay_stress_wire[m][sync_index[s]].sfd + RELAY_STRESS_REPORT_NS < relay_stress_end[mapped[s]+2]))
-      relay_stress_strict++;
+    if (mapped[s] >= 0 && !lossy) relay_stress_strict++;
   relay_stress_wire_syncs += sync_index.size();
   relay_stress_replaced += discards;
 endtask
@@ -289,7 +271,6 @@ task automatic test_relay_stress();
   relay_stress_replaced = 0;
   relay_stress_strict = 0;
   relay_stress_excused_unpaired = 0;
-  relay_stress_excused_late = 0;
   relay_stress_stall_rounds = 0;
   relay_stress_background = 0;
   relay_stress_lossy_rounds = 0;
@@ -521,9 +502,9 @@ task automatic test_relay_stress();
   $display("relay_stress: upstream %0d Syncs and %0d Follow_Ups, %0d Follow_Ups after the next Sync, %0d Syncs replaced; Sync ends %.0f to %.0f ns apart, Follow_Ups up to %.0f ns after their Sync",
            relay_stress_syncs_sent, relay_stress_fups_sent, relay_stress_fup_after_next, relay_stress_unpaired,
            relay_stress_gap_min, relay_stress_gap_max, relay_stress_fup_max);
-  $display("relay_stress: master ports sent %0d Syncs and %0d Follow_Ups, %0d Syncs counted replaced; %0d Follow_Ups owed without doubt; no Follow_Up for %0d Syncs of replaced or cut upstream Syncs and %0d of late reports",
+  $display("relay_stress: master ports sent %0d Syncs and %0d Follow_Ups, %0d Syncs counted replaced; %0d Follow_Ups owed in rounds where every upstream Sync paired; no Follow_Up for %0d Syncs of replaced or cut upstream Syncs",
            relay_stress_wire_syncs, relay_stress_wire_fups, relay_stress_replaced, relay_stress_strict,
-           relay_stress_excused_unpaired, relay_stress_excused_late);
+           relay_stress_excused_unpaired);
   check(relay_stress_unpaired > 0 && relay_stress_fup_after_next > 0 && relay_stress_stall_rounds > 0 &&
         relay_stress_strict > 0 && gap_class_rounds[0] > 0, "relay_stress: a stimulus class was not drawn");
   relay_end();
