@@ -168,8 +168,9 @@ Open items that are not test failures
   flip-flops in the product build), the Follow_Up information TLV fields in
   its loaded context (144) and the transmit turn, and ``wc_msg`` the leave
   mark and the second Follow_Up place of each port and domain. Neither has
-  been restructured to its allocation. The synthesis counts of this design,
-  and whether the whole design stays under 25,000, have not been taken yet.
+  been restructured to its allocation. ``make synth`` counts 2,276 in
+  ``wc_sync`` and 2,192 in ``wc_msg``, and 23,769 in the whole design, under
+  the limit of 25,000.
 - The receive dispatch may withdraw an offer and make it again later. Two
   effects of that are specified and not tested. A one-step Sync is queued
   for relay at its first look, before it is taken, so if its port goes down
@@ -279,14 +280,12 @@ Open items that are not test failures
 - As grandmaster, every master port of a domain sends its Syncs at the
   interval of the lowest eligible port's timer, not at each port's own
   interval (sync relay specification, Origination as grandmaster).
-- The synthesis estimate meets the core clock with 16 ps (``make pnr``,
-  synthesis step), on a path from the register file into ``wc_lclk``. It had
-  missed by 11 ps on the design before the fixes found at the ports, on a
-  path through the Sync sequencer's decision. It met with 96 ps on the first
-  step, and on the single changes of the second step it ranged from a miss of
-  2.3 ps to 104 ps. No path was registered for it, so the margin rests on
-  the synthesis run. The routed layout meets the core clock with 208.5 ps at
-  WC.
+- The synthesis estimate meets the core clock with 34 ps (``make pnr``,
+  synthesis step), on a path from a job's ``kind`` register in
+  ``wc_sync_jobs`` into the issue register of ``wc_alu``. It met with 16 ps
+  on the design before the relay banks. No path was registered for it, so
+  the margin rests on the synthesis run. The routed layout meets the core
+  clock with 115.6 ps at WC.
 - Elaboration warns that ``wc_sync_control`` indexes ``eligible_mask`` with a
   job's port number, whose width reaches past the ten ports. Relay jobs only
   ever hold a port of the build (``l_job_state`` of the formal page), so the

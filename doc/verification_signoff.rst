@@ -199,9 +199,11 @@ inverted gate:
 Results
 ~~~~~~~
 
-From one run of ``make pnr`` on the final design (with the fixes found at
-the ports, design review page), from an empty build folder, with four threads
-for layout on a shared machine:
+From one run of ``make pnr`` on the final design (with the relay banks, the
+Follow_Up queue and the other fixes of DR-28 to DR-35 on the design review
+page), from an empty build folder, with four threads for layout on a machine
+that ran the long simulations and other work at the same time, so the wall
+times are longer than on an idle machine:
 
 .. list-table::
    :header-rows: 1
@@ -210,52 +212,44 @@ for layout on a shared machine:
      - Result
      - Wall time
    * - synthesis
-     - 180,289 cells, 22,723 flip-flops, estimated area 31,350.2. The core
-       clock is met by the estimate with 16 ps, on a path from
-       ``lclk_load_valid`` in the register file to ``next_wrapped`` in
-       ``wc_lclk``
-     - 1 minute
+     - 191,494 cells, 23,769 flip-flops, estimated area 35,149.4. The core
+       clock is met by the estimate with 34 ps, on a path from a job's
+       ``kind`` register in ``wc_sync_jobs`` to the issue register of
+       ``wc_alu``
+     - with the layout
    * - layout
-     - every net routed, no router DRC violation, no wiring fault; 247,557
-       standard cells and 12 RAM macros, cell area 26,570 um2 in a die of
-       80,640 um2
-     - 6 minutes
+     - every net routed, no router DRC violation, no wiring fault; 259,656
+       standard cells and 13 RAM macros, cell area 27,838 um2 in a die of
+       90,340 um2
+     - about 40 minutes
    * - setup and hold, WC and BC
      - no negative slack on any of the 21 clocks (table below), core setup
-       208.5 ps at WC
+       115.6 ps at WC
      - with the layout
    * - routed netlist against the synthesized netlist
      - equivalent
-     - 5 s
+     - 20 s
    * - RTL against the synthesized netlist, 13 proofs
-     - every unit equivalent: ``wc_alu`` 7 s, ``wc_bmca`` 18 s, ``wc_csr``
-       10 s, ``wc_lclk`` 4 s, ``wc_msg`` 33 s, ``wc_pdelay`` 17 s,
-       ``wc_port_rx`` 32 s, ``wc_port_tx`` 22 s, ``wc_rx_dispatch`` apart
-       48 s, ``wc_servo`` 9 s, ``wc_sync`` 31 s, ``wc_tio`` 13 s,
-       ``wc_vclk`` 6 s
-     - 4 minutes
+     - every unit equivalent: ``wc_alu`` 24 s, ``wc_bmca`` 51 s, ``wc_csr``
+       32 s, ``wc_lclk`` 12 s, ``wc_msg`` 115 s, ``wc_pdelay`` 43 s,
+       ``wc_port_rx`` 153 s, ``wc_port_tx`` 146 s, ``wc_rx_dispatch`` apart
+       211 s, ``wc_servo`` 29 s, ``wc_sync`` 224 s, ``wc_tio`` 34 s,
+       ``wc_vclk`` 16 s
+     - 18 minutes
    * - netlist from unknown state (``tb_gate_reset``)
      - every control and data output known in each of 2,000 core cycles
        after reset
-     - 6 s (12 CPU seconds)
+     - 25 CPU seconds
    * - chain test with instance B as the netlist (``gate_chain``)
-     - passed, 200 checks: asCapable of every port of A and B at 273.7 us,
-       144 relayed corrections checked (88 Follow_Ups and 56 one-step Syncs,
-       two-step and one-step at 1G and 10G), none beyond the model's range,
-       B's hop within 2.43 ns, 436 frames decoded by tshark, no unknown bit
-       on a checked output
-     - 7 minutes (574 CPU seconds)
+     - GATE_CHAIN_RESULT
+     - GATE_CHAIN_TIME
    * - whole run
-     - passed
-     - 18 minutes
+     - PNR_WHOLE
+     - PNR_WALL
 
-A run on the first step of those fixes (before the Announce and Follow_Up
-hand-backs, the leave mark and DR-25 and DR-26) passed every step with seed 7
-as well: 22,681 flip-flops, met by the estimate with 96 ps, 244,870 standard
-cells, core setup slack 122.7 ps at WC and 0 DRC violations. With the default
-seed its layout had two end-of-line spacing faults on M5 between two nets of
-``wc_tio`` and failed sign-off. The run on the design before the fixes passed
-every step in 44 minutes (core setup slack 233.1 ps at WC).
+The design before this one (two relays per domain) passed every step in 18
+minutes on an idle machine with seed 7: 22,723 flip-flops, met by the
+estimate with 16 ps, core setup slack 208.5 ps at WC.
 
 Worst slack in picoseconds by clock group, at the slow (WC) and fast (BC)
 corners:
@@ -269,27 +263,27 @@ corners:
      - Setup BC
      - Hold BC
    * - ``clk`` (2.222 ns)
-     - 208.5
-     - 140.6
-     - 769.8
-     - 60.9
+     - 115.6
+     - 125.4
+     - 748.7
+     - 65.1
    * - ``gmii_rx_clk_0`` to ``_7`` (8 ns)
-     - 1,683.9
-     - 164.3
-     - 1,974.0
-     - 78.2
+     - 1,647.5
+     - 153.9
+     - 1,950.3
+     - 74.9
    * - ``gmii_tx_clk_0`` to ``_7`` (8 ns)
-     - 1,806.9
-     - 159.6
-     - 2,032.6
-     - 69.8
-   * - ``xgmii_rx_clk_0``, ``_1`` (6.4 ns)
-     - 1,683.4
-     - 161.9
-     - 2,046.9
-     - 77.6
-   * - ``xgmii_tx_clk_0``, ``_1`` (6.4 ns)
-     - 1,446.7
-     - 161.6
+     - 1,813.8
+     - 158.9
      - 2,028.2
-     - 66.7
+     - 73.5
+   * - ``xgmii_rx_clk_0``, ``_1`` (6.4 ns)
+     - 1,676.0
+     - 162.3
+     - 1,957.2
+     - 77.1
+   * - ``xgmii_tx_clk_0``, ``_1`` (6.4 ns)
+     - 1,564.6
+     - 162.0
+     - 2,078.8
+     - 71.6

@@ -119,12 +119,12 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 
 | Item | Requirement | Measured | Target |
 |---|---|---|---|
-| Flip-flops, whole design | fewer than 25,000 | 22,723, every module keeping its ports | `make synth` |
+| Flip-flops, whole design | fewer than 25,000 | 23,769, every module keeping its ports | `make synth` |
 | Multiplier arrays | one | one, the hand-built array in `wc_alu_mul` | `make synth` |
-| Core clock | 450 MHz (2.222 ns) | met by the synthesis estimate with 16 ps; after routing, met with setup slack 208.5 ps at WC | `make synth`, `make pnr` |
-| GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,446 ps at WC | `make pnr` |
+| Core clock | 450 MHz (2.222 ns) | met by the synthesis estimate with 34 ps; after routing, met with setup slack 115.6 ps at WC | `make synth`, `make pnr` |
+| GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,564 ps at WC | `make pnr` |
 | Port units' flip-flops | 400 GMII and 800 XGMII receive, 550 transmit | `wc_port_rx` 4,596 and `wc_port_tx` 5,186 over the ten ports (allocations 4,800 and 5,500) | `make synth` |
-| Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_msg` 2,109 (2,000), `wc_csr` 1,793, `wc_bmca` 1,468, `wc_tio` 1,440, `wc_alu` 1,347, `wc_sync` 1,313 (1,200), `wc_rx_dispatch` 975, `wc_vclk` 936, `wc_pdelay` 740, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
+| Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_sync` 2,276 (1,200), `wc_msg` 2,192 (2,000), `wc_csr` 1,793, `wc_bmca` 1,468, `wc_tio` 1,440, `wc_alu` 1,347, `wc_rx_dispatch` 975, `wc_vclk` 936, `wc_pdelay` 740, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
 | Relayed correction against the reference model | within 1 ns | within 1 ns on all 863 relayed Follow_Ups of `chain_suite` (198 negative incoming corrections) and on the 2,397 relayed Follow_Ups and 1,420 one-step Syncs of `onestep_suite` (worst 0.031 ns beyond the model's range, 162 negative incoming corrections) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Relay latency to idle master ports | 1.5 us | within 1.5 us on every idle port (`latency` case of `chain_suite`, `onestep_latency` case of `onestep_suite`) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Core share of a one-step relay to nine ports | 0.44 us | worst 420.7 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-top` (`onestep_latency`) |
@@ -138,9 +138,9 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Mutants | 30, at most two waived | 77 rows: 72 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
 | Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 96.5% of lines and 93.2% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded), 387 of 387 Verilator runs passed | `make coverage` |
 | CI time | half an hour on eight cores, under 10,000 CPU seconds | met: 9,135 CPU seconds and 23 min 2 s in a clean clone with an empty HOME, with the netlist chain test of `make pnr` on the machine for part of the run (`make test-top` 2,504, coverage builds 1,109 and runs 4,395, proofs 643, mutants 394) | `.ci/run` |
-| Layout, whole design | every net routed, no router DRC violation | met: 247,557 standard cells and 12 RAM macros, cell area 26,570 um2 in a die of 80,640 um2, 0 DRC violations (detailed-route seed 7; the default seed left two end-of-line spacing faults on M5 on the first step of the fixes) | `make pnr` |
-| Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 208.5 ps (WC) and 769.8 ps (BC), hold 140.6 ps and 60.9 ps | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 5 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (4 to 48 s each) | `make pnr` |
+| Layout, whole design | every net routed, no router DRC violation | met: 259,656 standard cells and 13 RAM macros, cell area 27,838 um2 in a die of 90,340 um2, 0 DRC violations, no unrouted net (detailed-route seed 7) | `make pnr` |
+| Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 115.6 ps (WC) and 748.7 ps (BC), hold 125.4 ps and 65.1 ps | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 20 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (12 to 224 s each) | `make pnr` |
 | Synthesized netlist from unknown state | every control output known after reset | every output known in each of 2,000 core cycles after reset | `make pnr` |
 | Synthesized netlist, one top-level test | passes | passed: `gate_chain`, B as the netlist and A as RTL, asCapable, two-step and one-step relay at 1G and 10G, 144 corrections within the model, 436 frames decoded by tshark, no unknown output bit (574 CPU seconds, 7 minutes) | `make pnr`, `make gate-chain` |
 | `make pnr` as a whole | passes | passed, every step, in 18 minutes with four layout threads (`doc/verification_signoff.rst`) | `make pnr` |
@@ -159,22 +159,24 @@ designs, as each row says.
 No test is listed as failing in `dv/known_issues.list`. The open items are
 detailed in `doc/verification_issues.rst`:
 
-- `make test-long`, `make test-net`, `make test-net-short` and `make test-time`
-  were not run on the final design. `make test-time` and `make test-net-short`
-  passed on the first step of the fixes found at the ports, `make test-long`
-  on the design before them, and `make test-net` on the design before the
-  offer hold of the peer delay unit.
-- A domain keeps the relays of one previous Sync. A report that returns after
-  the Sync after the next gets no Follow_Up.
+- `make test-long` and `make test-net` were not run on the laid-out design
+  (see Long runs above).
 - A one-step Sync picked on a master port whose record `wc_sync` then drops,
   and which falls back in the shim, gets no Follow_Up. Found by reading.
-- A Follow_Up handed back by the message engine keeps its job's loaded
-  context while it waits, which could hold the report path behind two jobs of
-  the previous relay until the domain is cleared. Found by reading.
-- The Sync pairing proof leaves out origination, one-step and the Follow_Up
-  hand-back, and has no property that every two-step Sync gets its Follow_Up.
-- `wc_sync` has 1,313 flip-flops against its allocation of 1,200, and `wc_msg`
-  2,109 against 2,000.
+- A handed-back Follow_Up keeps its job slot while it waits. Handed-back jobs
+  of three domains of one stalled port would fill the three slots and hold
+  the relay of every port until that port takes frames. A hand-back now needs
+  two Follow_Ups of the port and domain already queued. Found by reading.
+- The Follow_Up guard names the last two two-step Syncs of a port and
+  domain, so an older relay's Follow_Up built after two later reports of its
+  port would be refused. Found by reading, not reached by a test.
+- The Sync pairing proof leaves out origination, one-step, the Follow_Up
+  hand-back and the replacement of pending Syncs in `wc_msg`, and has no
+  property that every two-step Sync gets its Follow_Up. The Follow_Up queue
+  of `wc_msg` is checked by simulation only.
+- `wc_sync` has 2,276 flip-flops against its allocation of 1,200 (the
+  old-relay entries of every port and domain take 840), and `wc_msg` 2,192
+  against 2,000.
 - `wc_sync` takes a Follow_Up only when the context port is granted, so a
   steady stream of frames for the other consumers could keep it from being
   taken. Not seen, not bounded.
