@@ -221,7 +221,7 @@ times are longer than on an idle machine:
      - every net routed, no router DRC violation, no wiring fault; 259,656
        standard cells and 13 RAM macros, cell area 27,838 um2 in a die of
        90,340 um2
-     - about 40 minutes
+     - 45 minutes with synthesis
    * - setup and hold, WC and BC
      - no negative slack on any of the 21 clocks (table below), core setup
        115.6 ps at WC
@@ -241,11 +241,15 @@ times are longer than on an idle machine:
        after reset
      - 25 CPU seconds
    * - chain test with instance B as the netlist (``gate_chain``)
-     - GATE_CHAIN_RESULT
-     - GATE_CHAIN_TIME
+     - passed, 200 checks: asCapable of every port of A and B at 273.7 us,
+       144 relayed corrections checked (88 Follow_Ups and 56 one-step Syncs,
+       two-step and one-step at 1G and 10G), none beyond the model's range,
+       B's hop within 3.54 ns, 436 frames decoded by tshark, no unknown bit
+       on a checked output
+     - 53 minutes (2,115 CPU seconds)
    * - whole run
-     - PNR_WHOLE
-     - PNR_WALL
+     - passed
+     - 1 hour 51 minutes
 
 The design before this one (two relays per domain) passed every step in 18
 minutes on an idle machine with seed 7: 22,723 flip-flops, met by the

@@ -102,9 +102,12 @@ then `make test-top` beside `make formal`, `make mutants` and
 `make coverage-runs`, then `make coverage-report`, and prints the CPU seconds
 and wall time of all its steps together. Under Verilator the unit,
 formal-simulation and system tests are their own CI runs, except the later
-seeds of the tio tests and the randomized system tests
-(`dv/system/tests_stress.list`), which cost a tenth as much or less in the
-simulator and run there. Three things left CI for its CPU budget: the network suites (a
+seeds of the tio tests, the randomized system tests
+(`dv/system/tests_stress.list`) and the system tests of Follow_Ups held in a
+MAC (`dv/system/tests_followup.list`), which cost a tenth as much or less in
+the simulator and run there, and four unit runs that fail under Verilator
+only (`dv/unit/msg/tests_simulator.list`, `dv/formal/tests_simulator.list`,
+see the known issues). Three things left CI for its CPU budget: the network suites (a
 bring-up alone costs 700 to 1,000 CPU seconds, and both run in full in
 `make test-net-short`), `e2e_randinit` (the system list runs the whole design
 from random initial state in CI) and the Verilator runs of the servo and bmca
@@ -142,8 +145,8 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 115.6 ps (WC) and 748.7 ps (BC), hold 125.4 ps and 65.1 ps | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 20 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (12 to 224 s each) | `make pnr` |
 | Synthesized netlist from unknown state | every control output known after reset | every output known in each of 2,000 core cycles after reset | `make pnr` |
-| Synthesized netlist, one top-level test | passes | passed: `gate_chain`, B as the netlist and A as RTL, asCapable, two-step and one-step relay at 1G and 10G, 144 corrections within the model, 436 frames decoded by tshark, no unknown output bit (574 CPU seconds, 7 minutes) | `make pnr`, `make gate-chain` |
-| `make pnr` as a whole | passes | passed, every step, in 18 minutes with four layout threads (`doc/verification_signoff.rst`) | `make pnr` |
+| Synthesized netlist, one top-level test | passes | passed: `gate_chain`, B as the netlist and A as RTL, asCapable, two-step and one-step relay at 1G and 10G, 144 corrections within the model, 436 frames decoded by tshark, no unknown output bit (2,115 CPU seconds on a loaded machine) | `make pnr`, `make gate-chain` |
+| `make pnr` as a whole | passes | passed, every step, in 1 hour 51 minutes with four layout threads on a machine running the long simulations beside it (18 minutes on an idle machine for the design before) (`doc/verification_signoff.rst`) | `make pnr` |
 
 Release 1.0 is not declared. The fixes of the faults found at the ports (two
 relays per domain in the Sync relay, the reset link of the port halves, the
