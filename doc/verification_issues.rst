@@ -27,24 +27,17 @@ the new ``dispatch_hold`` (21 runs) took 12.
 Runs not made
 -------------
 
-The fixes of the faults found at the ports (design review page) were made in
-two steps. The first step held DR-15 to DR-24 with the Follow_Up wait of
-DR-24. The second added the Announce hand-back of DR-20, the leave mark of
-DR-19, the Follow_Up hand-back of DR-27 and DR-25 and DR-26.
-
-- ``make test-time`` passed on the first step (``net_time_error``, the fourth
-  instance within 8.68 ns at its trigger pins, 2,491 CPU seconds).
-- ``make test-net-short`` passed on the first step with the Announce
-  hand-back, 19 of 19 runs and cases (4,240 CPU seconds).
-- ``make test-long`` was started on the first step and stopped for CPU after
-  6 of its 57 runs, all of which passed (``e2e_long`` seeds 1, 2 and 4,
-  ``e2e_randinit_long``, ``latency_long``, ``fup_corner_long``). Its last full
-  pass, 57 of 57, was on the design before the fixes.
-- ``make test-net`` (17 runs) last passed on the design before the offer hold
-  of the peer delay unit.
-- None of these four targets was run on the second step. CI's chain,
-  one-step and network suites and the netlist chain test of ``make pnr`` ran
-  on it.
+On the final design (the relay banks, the two-deep Follow_Up queue and DR-28
+to DR-35 of the design review page), which ``make pnr`` laid out and signed
+off, ``make test-time`` (``net_time_error``, the fourth instance within
+8.83 ns at its trigger pins) and ``make test-net-short`` (19 of 19 runs and
+cases) passed, on a machine that ran the layout and other simulations at the
+same time. ``make test-net`` was started beside them and stopped before any of
+its 17 runs had finished, to free memory for CI. ``make test-long`` was not
+started. Their last full passes were on earlier designs: ``make test-long``
+57 of 57 on the design before the fixes found at the ports, and ``make
+test-net`` 17 of 17 on the design before the offer hold of the peer delay
+unit.
 
 Open items that are not test failures
 -------------------------------------
@@ -99,9 +92,8 @@ Open items that are not test failures
   and the body write of a take.
 - Under Verilator, ``msg_sync_replace``, ``msg_sync_report_hold`` and seed 2
   of ``msg_fup_tlv`` stop at once on a null handle that the simulator does not
-  see (reported at ``tb_msg.sv`` line 3813, in a task of another test), and
-  ``formal_sync_withdraw`` sends fewer than five reports into old-relay
-  entries, which its traffic check refuses. Not traced. These runs, and the
+  see (reported at ``tb_msg.sv`` line 3813, in a task of another test). Not
+  traced. These runs, and the
   four system tests of Follow_Ups held in a MAC, which take many times their
   simulator CPU under Verilator, run in the simulator only, so their lines do
   not count for coverage.

@@ -313,7 +313,9 @@ module tb_fv_sync;
              low_fups, watched_fups);
     $display("reports %0d (%0d of old relays), receipt timeouts taken %0d", reports, old_reports,
              timeouts);
-    if (fups < 100 || timeouts < 10 || low_fups < 20 || old_reports < 5) begin
+    // Withdrawn offers abandon many pairings, so fewer relays live on as old
+    // ones in that variant
+    if (fups < 100 || timeouts < 10 || low_fups < 20 || old_reports < (withdraw ? 1 : 5)) begin
       $error("too little traffic for the checks");
     end else begin
       $display("TEST PASSED");

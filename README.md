@@ -105,9 +105,8 @@ formal-simulation and system tests are their own CI runs, except the later
 seeds of the tio tests, the randomized system tests
 (`dv/system/tests_stress.list`) and the system tests of Follow_Ups held in a
 MAC (`dv/system/tests_followup.list`), which cost a tenth as much or less in
-the simulator and run there, and four unit runs that fail under Verilator
-only (`dv/unit/msg/tests_simulator.list`, `dv/formal/tests_simulator.list`,
-see the known issues). Three things left CI for its CPU budget: the network suites (a
+the simulator and run there, and three message engine tests that fail under
+Verilator only (`dv/unit/msg/tests_simulator.list`, see the known issues). Three things left CI for its CPU budget: the network suites (a
 bring-up alone costs 700 to 1,000 CPU seconds, and both run in full in
 `make test-net-short`), `e2e_randinit` (the system list runs the whole design
 from random initial state in CI) and the Verilator runs of the servo and bmca
@@ -132,9 +131,9 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Relay latency to idle master ports | 1.5 us | within 1.5 us on every idle port (`latency` case of `chain_suite`, `onestep_latency` case of `onestep_suite`) | `make test-top` (`chain_suite`, `onestep_suite`) |
 | Core share of a one-step relay to nine ports | 0.44 us | worst 420.7 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-top` (`onestep_latency`) |
 | Time error per hop at the egress pins | 10 ns | worst 3.55 ns at A and 3.10 ns for B's hop (`chain_suite`), 3.95 ns and 3.55 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-top` (`chain_suite`, `onestep_suite`) |
-| Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 8.68 ns at its trigger pins and 7.85 ns on its time bus, the instances at 2.83, 4.72, 6.33 and 8.68 ns (`net_time_error`, 2,491 CPU seconds), on the first step of the fixes found at the ports (`doc/verification_issues.rst`, Runs not made) | `make test-time` |
-| Servo against the double-precision model | within the servo specification's tolerances | exact on every one of 306 updates of the full servo suite, whose seven cases all passed (1,439 CPU seconds), on the first step of the fixes found at the ports with the Announce hand-back | `make test-net-short` (`net_servo_all`) |
-| Long runs outside CI | pass | `make test-net-short`: 19 of 19 runs and cases passed (4,240 CPU seconds) on the first step of the fixes found at the ports with the Announce hand-back; `make test-long`: 57 of 57 passed (22,496 CPU seconds) on the design before those fixes, and 6 runs of it passed on the first step; `make test-net`: 17 of 17 passed (14,322 CPU seconds) on the design before the offer hold | `make test-long`, `make test-net`, `make test-net-short` |
+| Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 8.83 ns at its trigger pins and 8.01 ns on its time bus, the instances at 2.87, 4.72, 6.72 and 8.83 ns (`net_time_error`, 7,122 CPU seconds on a loaded machine) | `make test-time` |
+| Servo against the double-precision model | within the servo specification's tolerances | exact on every one of 311 updates of the full servo suite, whose seven cases all passed, and on the 228 updates of `net_time_error` | `make test-net-short` (`net_servo_all`), `make test-time` |
+| Long runs outside CI | pass | `make test-net-short`: 19 of 19 runs and cases passed (10,750 CPU seconds on a loaded machine); `make test-time` passed; `make test-long` and `make test-net` were not run on this design (their last full passes, 57 of 57 and 17 of 17, were on earlier designs, see `doc/verification_issues.rst`) | `make test-long`, `make test-net`, `make test-net-short` |
 | One-step fallback under load | a fallback only where the correction cannot be ready | none of 297 Syncs fell back with four domains within 1 us, Pdelay and background frames on every port | `make test-top` (`onestep_fallback_load`) |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain, system and network run decodes with the expected fields and a good FCS | `make test-top` |
 | Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; two bounded (the slot fallback by BMC to depth 37, `p_rx_taken_offered` to depth 24), the rest without bound; each property also runs as SVA in the simulator; 643 CPU seconds in CI | `make formal` |
@@ -148,14 +147,11 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | Synthesized netlist, one top-level test | passes | passed: `gate_chain`, B as the netlist and A as RTL, asCapable, two-step and one-step relay at 1G and 10G, 144 corrections within the model, 436 frames decoded by tshark, no unknown output bit (2,115 CPU seconds on a loaded machine) | `make pnr`, `make gate-chain` |
 | `make pnr` as a whole | passes | passed, every step, in 1 hour 51 minutes with four layout threads on a machine running the long simulations beside it (18 minutes on an idle machine for the design before) (`doc/verification_signoff.rst`) | `make pnr` |
 
-Release 1.0 is not declared. The fixes of the faults found at the ports (two
-relays per domain in the Sync relay, the reset link of the port halves, the
-Follow_Up and Announce hand-backs and the others on the design review page)
-were laid out and signed off with `make pnr`, and CI passes on them, but the
-long runs (`make test-long`, `make test-net`, `make test-net-short`,
-`make test-time`) were not run on the final design (known issues below). The
-figures of the time-error, servo and long-run rows above come from earlier
-designs, as each row says.
+Release 1.0 is not declared. The design with the relay banks, the two-deep
+Follow_Up queue and the other fixes of DR-28 to DR-35 (design review page) was
+laid out and signed off with `make pnr`, and CI passes on it. `make test-time`
+and `make test-net-short` passed on it; `make test-long` and `make test-net`
+were not run on it (known issues below).
 
 ## Known issues
 
