@@ -40,11 +40,12 @@ test:
 SIMULATOR_ONLY_LISTS = dv/unit/servo/tests.list dv/unit/bmca/tests.list dv/system/tests_stress.list \
   dv/system/tests_followup.list dv/unit/msg/tests_simulator.list
 COVERAGE_LISTS = $(filter-out $(SIMULATOR_ONLY_LISTS),$(wildcard dv/unit/*/tests.list)) dv/formal/tests.list dv/system/tests.list
-# The tio runs cost several times as much CPU under Verilator as in the simulator, so each
-# tio test runs its first seed under Verilator and its other seeds in the simulator.
+# The tio and system runs cost several times as much CPU under Verilator as in the
+# simulator, so each of their tests runs its first seed under Verilator and its other seeds
+# in the simulator.
 # tio_backpressure keeps every seed under Verilator, because its later seeds reach one
 # wc_tio_seq branch and six wc_alu points that no first seed of the list reaches.
-FIRST_SEED_LISTS = dv/unit/tio/tests.list
+FIRST_SEED_LISTS = dv/unit/tio/tests.list dv/system/tests.list
 ALL_SEED_TESTS = tio_backpressure
 SEED_SPLIT = FIRST_SEED_LISTS="$(FIRST_SEED_LISTS)" ALL_SEED_TESTS="$(ALL_SEED_TESTS)"
 test-top:

@@ -115,8 +115,9 @@ SIM_SEEDS = [2, 3]
 # Statuses that sby writes; anything else is an unparsed result
 STATUSES = ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
 
-# Wall-clock limit of one sby run, after which it counts as undecided
-SBY_LIMIT = 1800
+# Wall-clock limit of one sby run, after which it counts as undecided. The Sync
+# pairing proofs took up to 1,530 s of wall time beside the rest of CI.
+SBY_LIMIT = 3600
 
 TOOLS = ("sby", "yosys", "yosys-abc", "yices-smt2", "bitwuzla")
 
