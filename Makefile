@@ -35,10 +35,9 @@ test:
 # (one reached 38 of its 48 rounds in 750 s) against under one in the simulator, so their
 # list runs in the simulator only too. So do the system tests of Follow_Ups held in a MAC
 # (sys_fup_stall timed out under Verilator after 889 CPU seconds against about 90 in the
-# simulator), and three message engine tests that stop on a null handle in the testbench
-# under Verilator.
+# simulator).
 SIMULATOR_ONLY_LISTS = dv/unit/servo/tests.list dv/unit/bmca/tests.list dv/system/tests_stress.list \
-  dv/system/tests_followup.list dv/unit/msg/tests_simulator.list
+  dv/system/tests_followup.list
 COVERAGE_LISTS = $(filter-out $(SIMULATOR_ONLY_LISTS),$(wildcard dv/unit/*/tests.list)) dv/formal/tests.list dv/system/tests.list
 # The tio and system runs cost several times as much CPU under Verilator as in the
 # simulator, so each of their tests runs its first seed under Verilator and its other seeds

@@ -90,13 +90,9 @@ Open items that are not test failures
   simulation (``msg_fup_queue``, ``msg_fup_tlv``) and assertions only, not
   by a proof. No test makes the older Follow_Up leave between the TLV write
   and the body write of a take.
-- Under Verilator, ``msg_sync_replace``, ``msg_sync_report_hold`` and seed 2
-  of ``msg_fup_tlv`` stop at once on a null handle that the simulator does not
-  see (reported at ``tb_msg.sv`` line 3813, in a task of another test). Not
-  traced. These runs, and the
-  four system tests of Follow_Ups held in a MAC, which take many times their
-  simulator CPU under Verilator, run in the simulator only, so their lines do
-  not count for coverage.
+- The four system tests of Follow_Ups held in a MAC take many times their
+  simulator CPU under Verilator and run in the simulator only, so their
+  lines do not count for coverage.
 - ``sys_fup_stall`` reaches its case (a Follow_Up handed back, or queued,
   behind port 8's stall) in three to five of its six rounds, depending on
   the seed, because the window for the Pdelay_Resp that fills port 8's slot

@@ -3710,7 +3710,9 @@ module tb_msg;
     if (third_done) fail("a Follow_Up was taken while two older ones waited");
     if (sync_handed_back == handed_back) fail("the third Follow_Up was never handed back");
     set_port_up(p, 0);
-    wait (third_done);
+    // Polled: Verilator evaluates a wait on the locals of a task with forks
+    // before the task has run and stops on them
+    while (!(third_done)) @(posedge clk);
     wait_cycles(20);
     expect_count("Follow_Ups for a port that is down", cnt_discard[RSN_LINK_DOWN][MSG_FOLLOW_UP],
                  2);
@@ -3810,7 +3812,7 @@ module tb_msg;
     if (third_done) fail("the third Follow_Up was taken while two waited");
 
     ready_pct[p] = 100;
-    wait (second_done && third_done);
+    while (!(second_done && third_done)) @(posedge clk);
     drain();
     begin
       int want[$];
@@ -4328,8 +4330,8 @@ module tb_msg;
 
     // let the reports through, so the rest of the run still drains
     job_model = 0;
-    wait (fourth_done);
-    wait (jobs_done);
+    while (!(fourth_done)) @(posedge clk);
+    while (!(jobs_done)) @(posedge clk);
     for (int q = 0; q < 4; q++) begin
       rpt_min[q] = 5;
       rpt_max[q] = 40;
@@ -4510,7 +4512,7 @@ module tb_msg;
       end
 
       ready_pct[p] = 100;
-      wait (second_done && (third_done || !last));
+      while (!(second_done && (third_done || !last))) @(posedge clk);
       drain();
       begin
         int want[$];
@@ -4548,7 +4550,7 @@ module tb_msg;
     if (!second_done) fail("second Follow_Up not taken before the port went down");
     set_port_up(p, 0);
     ready_pct[p] = 100;
-    wait (second_done);
+    while (!(second_done)) @(posedge clk);
     wait_cycles(20);
     drain();
     set_port_up(p, 1);
@@ -4634,7 +4636,7 @@ module tb_msg;
       if (fup_tlv_log[p][dom].size() != 0) fail($sformatf("round %0d: a Follow_Up left early",
                                                           round));
       ready_pct[p] = 100;
-      wait (second_done);
+      while (!(second_done)) @(posedge clk);
       drain();
 
       if (fup_tlv_log[p][dom].size() != 2) begin

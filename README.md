@@ -102,11 +102,10 @@ then `make test-top` beside `make formal`, `make mutants` and
 `make coverage-runs`, then `make coverage-report`, and prints the CPU seconds
 and wall time of all its steps together. Under Verilator the unit,
 formal-simulation and system tests are their own CI runs, except the later
-seeds of the tio tests, the randomized system tests
+seeds of the tio and system tests, the randomized system tests
 (`dv/system/tests_stress.list`) and the system tests of Follow_Ups held in a
 MAC (`dv/system/tests_followup.list`), which cost a tenth as much or less in
-the simulator and run there, and three message engine tests that fail under
-Verilator only (`dv/unit/msg/tests_simulator.list`, see the known issues). Three things left CI for its CPU budget: the network suites (a
+the simulator and run there. Three things left CI for its CPU budget: the network suites (a
 bring-up alone costs 700 to 1,000 CPU seconds, and both run in full in
 `make test-net-short`), `e2e_randinit` (the system list runs the whole design
 from random initial state in CI) and the Verilator runs of the servo and bmca
