@@ -42,6 +42,12 @@ unit.
 Open items that are not test failures
 -------------------------------------
 
+- CI took 17,396 CPU seconds and 39 minutes in a clean clone, against its
+  budget of 10,000 CPU seconds (``make test-top`` 6,135, coverage builds 2,091
+  and runs 5,572, proofs 2,516, mutants 932). The stronger checks of the chain
+  model, the Sync pairing proofs on the relay banks and the new tests raised
+  it from 9,135. It has not been brought back under the budget, so on a
+  machine with two cores CI would run for over two hours.
 - A Sync that follows a paired one waits with ``rx_ready`` low until the
   paired Sync's terms are written and none of its egress records is stamped,
   and any Sync waits while a Sync report of its domain waits on ``rpt_valid``
