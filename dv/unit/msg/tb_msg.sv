@@ -3712,7 +3712,7 @@ module tb_msg;
     set_port_up(p, 0);
     // Polled: Verilator evaluates a wait on the locals of a task with forks
     // before the task has run and stops on them
-    while (!(third_done)) @(posedge clk);
+    while (!third_done) @(posedge clk);
     wait_cycles(20);
     expect_count("Follow_Ups for a port that is down", cnt_discard[RSN_LINK_DOWN][MSG_FOLLOW_UP],
                  2);
@@ -4330,8 +4330,8 @@ module tb_msg;
 
     // let the reports through, so the rest of the run still drains
     job_model = 0;
-    while (!(fourth_done)) @(posedge clk);
-    while (!(jobs_done)) @(posedge clk);
+    while (!fourth_done) @(posedge clk);
+    while (!jobs_done) @(posedge clk);
     for (int q = 0; q < 4; q++) begin
       rpt_min[q] = 5;
       rpt_max[q] = 40;
@@ -4550,7 +4550,7 @@ module tb_msg;
     if (!second_done) fail("second Follow_Up not taken before the port went down");
     set_port_up(p, 0);
     ready_pct[p] = 100;
-    while (!(second_done)) @(posedge clk);
+    while (!second_done) @(posedge clk);
     wait_cycles(20);
     drain();
     set_port_up(p, 1);
@@ -4636,7 +4636,7 @@ module tb_msg;
       if (fup_tlv_log[p][dom].size() != 0) fail($sformatf("round %0d: a Follow_Up left early",
                                                           round));
       ready_pct[p] = 100;
-      while (!(second_done)) @(posedge clk);
+      while (!second_done) @(posedge clk);
       drain();
 
       if (fup_tlv_log[p][dom].size() != 2) begin
