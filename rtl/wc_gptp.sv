@@ -369,6 +369,7 @@ module wc_gptp
   logic sync_tx_retry;
   logic sync_replace_valid;
   logic [NP-1:0] sync_replace_ports;
+  logic [NP-1:0][ND-1:0][1:0] fup_owed;
   logic pdelay_tx_valid;
   wc_tx_req_t pdelay_tx;
   logic pdelay_tx_ready;
@@ -460,6 +461,7 @@ module wc_gptp
       .tx_retry        (sync_tx_retry),
       .tx_replace_valid(sync_replace_valid),
       .tx_replace_ports(sync_replace_ports),
+      .fup_owed        (fup_owed),
       .rpt_valid       (sync_rpt_valid),
       .rpt             (tx_rpt),
       .rpt_ready       (sync_rpt_ready),
@@ -558,6 +560,7 @@ module wc_gptp
       .sync_tx_retry     (sync_tx_retry),
       .sync_replace_valid(sync_replace_valid),
       .sync_replace_ports(sync_replace_ports),
+      .fup_owed          (fup_owed),
       .pdelay_tx_valid   (pdelay_tx_valid),
       .pdelay_tx         (pdelay_tx),
       .pdelay_tx_ready   (pdelay_tx_ready),
@@ -888,5 +891,12 @@ module wc_gptp
   end
 
   assign unused = ^{vclk_cnt_valid, vclk_cnt, vclk_irq_set, holdover_vec, bmca_rpt_valid, unused_port};
+
+`ifndef SYNTHESIS
+  // A Sync leaves a port only with room for its Follow_Up, so the message
+  // engine never hands a Follow_Up request back inside the engine
+  a_no_fup_hand_back :
+  assert property (@(posedge clk) disable iff (!core_rst_n) !sync_tx_retry);
+`endif
 
 endmodule

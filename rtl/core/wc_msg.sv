@@ -41,6 +41,8 @@ module wc_msg
     output logic    sync_tx_retry,
     output logic    sync_replace_valid,
     output logic [NP-1:0] sync_replace_ports,
+    // Follow_Ups that wc_sync still owes each port and domain, saturating at 2
+    input  logic [NP-1:0][ND-1:0][1:0] fup_owed,
     input  logic    pdelay_tx_valid,
     input  tx_req_t pdelay_tx,
     output logic    pdelay_tx_ready,
@@ -255,6 +257,14 @@ module wc_msg
   cnt_evt_t                                 refuse_evt;
   logic                                     refuse_evt_ack;
 
+  // Two-step Sync reports and Follow_Up guard reads, for the Follow_Up room
+  logic                sync_stamped_valid;
+  logic [  PORT_W-1:0] sync_stamped_port;
+  logic [DOMAIN_W-1:0] sync_stamped_domain;
+  logic                fup_guard_valid;
+  logic                fup_guard_latest;
+  logic                fup_guard_prev;
+
   wc_msg_pending #(
       .CFG(CFG),
       .tx_req_t(tx_req_t),
@@ -299,6 +309,15 @@ module wc_msg
       .sync_ref_domain(sync_ref_domain),
       .sync_ref_id    (sync_ref_id),
       .fup_head       (fup_head),
+      .fup_owed           (fup_owed),
+      .sync_stamped_valid (sync_stamped_valid),
+      .sync_stamped_port  (sync_stamped_port),
+      .sync_stamped_domain(sync_stamped_domain),
+      .fup_guard_valid    (fup_guard_valid),
+      .fup_guard_port     (build_job.port),
+      .fup_guard_domain   (build_job.domain),
+      .fup_guard_latest   (fup_guard_latest),
+      .fup_guard_prev     (fup_guard_prev),
       .os_start_ok       (os_start_ok),
       .os_start          (os_start),
       .os_start_load     (os_start_load),
@@ -372,6 +391,9 @@ module wc_msg
       .refuse_evt_valid(refuse_evt_valid),
       .refuse_evt      (refuse_evt),
       .refuse_evt_ack  (refuse_evt_ack),
+      .guard_valid     (fup_guard_valid),
+      .guard_latest    (fup_guard_latest),
+      .guard_prev      (fup_guard_prev),
       .refuse_irq      (refuse_irq)
   );
 
@@ -472,7 +494,10 @@ module wc_msg
       .nrec_evt_valid  (nrec_evt_valid),
       .nrec_evt        (nrec_evt),
       .nrec_evt_ack    (nrec_evt_ack),
-      .nrec_irq        (nrec_irq)
+      .nrec_irq        (nrec_irq),
+      .sync_stamped_valid (sync_stamped_valid),
+      .sync_stamped_port  (sync_stamped_port),
+      .sync_stamped_domain(sync_stamped_domain)
   );
 
   assign bmca_rpt_valid = 1'b0;

@@ -57,6 +57,11 @@ module wc_msg_builder
     // a one-step Sync finished, and whether it was built two-step after all
     output logic                                       done_one_step,
     output logic                                       done_two_step,
+    // a Follow_Up's guard read, and whether its Sync is the last or the one
+    // before the last two-step Sync of the port and domain
+    output logic                                       guard_valid,
+    output logic                                       guard_latest,
+    output logic                                       guard_prev,
     // refused Follow_Up
     output logic                                       refuse_evt_valid,
     output cnt_evt_t                                   refuse_evt,
@@ -295,14 +300,13 @@ module wc_msg_builder
   // Follow_Up pairing guard: the Sync of this sequenceId was sent and stamped.
   // It is one of the last two two-step Syncs of the port and domain.
   always_comb begin
-    guard_fail = 1'b0;
-    if (plan.guard) begin
-      guard_fail = !(ram_rdata[PD_GUARD_PREV_VALID] &&
-                     ram_rdata[PD_GUARD_PREV_EPOCH+:SERIAL_W] == epoch_at(current.port) &&
-          ram_rdata[PD_GUARD_PREV_SEQ+:16] == hold) &&
-          !(ram_rdata[PD_GUARD_VALID] && ram_rdata[PD_GUARD_EPOCH+:SERIAL_W] ==
-            epoch_at(current.port) && ram_rdata[PD_GUARD_SEQ+:16] == hold);
-    end
+    guard_prev = ram_rdata[PD_GUARD_PREV_VALID] &&
+        ram_rdata[PD_GUARD_PREV_EPOCH+:SERIAL_W] == epoch_at(current.port) &&
+        ram_rdata[PD_GUARD_PREV_SEQ+:16] == hold;
+    guard_latest = ram_rdata[PD_GUARD_VALID] &&
+        ram_rdata[PD_GUARD_EPOCH+:SERIAL_W] == epoch_at(current.port) &&
+        ram_rdata[PD_GUARD_SEQ+:16] == hold;
+    guard_fail = plan.guard && !guard_prev && !guard_latest;
   end
 
   // Start only when a refusal could still be counted
@@ -312,6 +316,7 @@ module wc_msg_builder
   assign build_start = !active;
   assign advance = active || (startable && (ram_grant || port_lost));
   assign job_ready = !active && startable && (ram_grant || port_lost);
+  assign guard_valid = advance && plan.guard && !port_lost;
   assign build_need_next = active && !plan.last && !port_lost && !guard_fail &&
       next_plan.op != OP_NONE;
 

@@ -6,8 +6,9 @@
 // handed back. The scheduler picks one flag a cycle,
 // by round robin over ports with a free slot and, within a port, Follow_Ups
 // first. The pick reserves the slot and the record and hands the job to the
-// builder. A Sync flag is only picked on a master port, and it is withdrawn once
-// its port leaves the master role.
+// builder. A Sync flag is only picked on a master port, and while its port and
+// domain have room for the Follow_Ups it may owe, and it is withdrawn once its
+// port leaves the master role.
 module wc_msg_pending
   import wc_pkg::*;
   import wc_msg_pkg::*;
@@ -66,6 +67,17 @@ module wc_msg_pending
     output logic                                   pick_valid,
     output job_t                                   pick_job,
     output logic     [        NP-1:0][ND-1:0]      fup_head,
+    // Follow_Ups that wc_sync still owes each port and domain, two-step Syncs
+    // reported by wc_msg_records and Follow_Up guards read by the builder
+    input  logic     [        NP-1:0][ND-1:0][1:0] fup_owed,
+    input  logic                                   sync_stamped_valid,
+    input  logic     [    PORT_W-1:0]              sync_stamped_port,
+    input  logic     [  DOMAIN_W-1:0]              sync_stamped_domain,
+    input  logic                                   fup_guard_valid,
+    input  logic     [    PORT_W-1:0]              fup_guard_port,
+    input  logic     [  DOMAIN_W-1:0]              fup_guard_domain,
+    input  logic                                   fup_guard_latest,
+    input  logic                                   fup_guard_prev,
     output logic                                   sync_ref_valid,
     output logic     [  DOMAIN_W-1:0]              sync_ref_domain,
     output logic     [          15:0]              sync_ref_id,
@@ -184,6 +196,55 @@ module wc_msg_pending
         fup_building[p][d] = busy_with(PORT_W'(p), rec_idx_t'(REC_FUP) + rec_idx_t'(d));
         fup_promote[p][d] = fup_queued[p][d] && !fup_building[p][d] &&
             !pending[p][rec_idx_t'(REC_FUP)+rec_idx_t'(d)];
+      end
+    end
+  end
+
+  // Room for the Follow_Ups of a port and domain. Its Sync is picked only
+  // while every Follow_Up it may then owe fits in the two places and is still
+  // named by the guard, which holds the last two two-step Syncs reported. So
+  // at most one Follow_Up may still be to come, held by wc_sync or in a place,
+  // and if one is, at most one two-step Sync may have been reported since the
+  // Sync of the last Follow_Up built. A Sync whose Follow_Up wc_sync drops
+  // counts until the next Follow_Up is built, or stops counting once nothing
+  // is to come. The room is a flop, cleared while the Sync record is busy,
+  // since a report taken by wc_sync frees the record in the cycle its job
+  // starts.
+  logic [NP-1:0][ND-1:0][1:0] fup_unbuilt;
+  logic [NP-1:0][ND-1:0]      sync_room;
+  logic [NP-1:0][ND-1:0]      sync_room_next;
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d < ND; d++) begin
+        logic [2:0] coming;
+        coming = 3'(fup_owed[p][d]) +
+            3'(pending[p][rec_idx_t'(REC_FUP)+rec_idx_t'(d)] || fup_building[p][d]) +
+            3'(fup_queued[p][d]);
+        sync_room_next[p][d] = coming == 3'd0 || (coming == 3'd1 && fup_unbuilt[p][d] <= 2'd1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fup_unbuilt <= '0;
+      sync_room   <= '0;
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        for (int d = 0; d < ND; d++) begin
+          sync_room[p][d] <= sync_room_next[p][d] &&
+              record_free[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(d)];
+          if (sync_stamped_valid && 32'(sync_stamped_port) == p &&
+              32'(sync_stamped_domain) == d && fup_unbuilt[p][d] != 2'd2) begin
+            fup_unbuilt[p][d] <= fup_unbuilt[p][d] + 2'd1;
+          end
+          if (fup_guard_valid && 32'(fup_guard_port) == p && 32'(fup_guard_domain) == d) begin
+            if (fup_guard_latest) fup_unbuilt[p][d] <= 2'd0;
+            else if (fup_guard_prev) fup_unbuilt[p][d] <= 2'd1;
+          end
+        end
+        if (!port_up[p]) fup_unbuilt[p] <= '0;
       end
     end
   end
@@ -522,7 +583,7 @@ module wc_msg_pending
       candidate[p] = pending[p] & record_free[p];
       for (int d = 0; d < ND; d++) begin
         if (left_master[p][d]) candidate[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(d)] = 1'b0;
-        if (port_role[d][p] != ROLE_MASTER) begin
+        if (port_role[d][p] != ROLE_MASTER || !sync_room[p][d]) begin
           candidate[p][rec_idx_t'(REC_SYNC)+rec_idx_t'(d)] = 1'b0;
         end
       end
@@ -845,6 +906,15 @@ module wc_msg_pending
   a_sync_hand_back :
   assert property (@(posedge clk) disable iff (!rst_n)
       sync_hand_back |-> sync_is_fup && !sync_accept && sync_fup_queued);
+
+  // the guard is read under the RAM hold, so no two-step report comes with it
+  a_fup_unbuilt_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sync_stamped_valid && fup_guard_valid));
+
+  // a Sync is picked only with room for its Follow_Up
+  a_sync_pick_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_pick && pick_job.kind == TXK_SYNC |-> sync_room[pick_job.port][pick_job.domain]);
 
   for (genvar p = 0; p < NP; p++) begin : g_fup
     for (genvar d = 0; d < ND; d++) begin : g_domain

@@ -57,7 +57,11 @@ module wc_msg_records
     output logic                                    nrec_evt_valid,
     output cnt_evt_t                                nrec_evt,
     input  logic                                    nrec_evt_ack,
-    output logic                                    nrec_irq
+    output logic                                    nrec_irq,
+    // a two-step Sync report, as it enters the guard
+    output logic                                    sync_stamped_valid,
+    output logic     [    PORT_W-1:0]               sync_stamped_port,
+    output logic     [  DOMAIN_W-1:0]               sync_stamped_domain
 );
 
   // Waiver: record arrays have NUM_REC entries and are indexed by rec_idx_t,
@@ -246,6 +250,10 @@ module wc_msg_records
         record_seq == rpt.sequence_id;
     guard_write = stage_match && stage_rec < rec_idx_t'(REC_FUP) && rpt.two_step;
   end
+
+  assign sync_stamped_valid  = stage_valid && guard_write;
+  assign sync_stamped_port   = stage_port;
+  assign sync_stamped_domain = rpt.domain;
 
   // RAM access: the lookup read, then the guard update of a two-step Sync
   always_comb begin

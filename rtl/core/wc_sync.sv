@@ -54,6 +54,9 @@ module wc_sync
     input  logic       tx_retry,
     input  logic       tx_replace_valid,
     input  logic [NP-1:0] tx_replace_ports,
+    // Follow_Ups still owed to each port and domain for Syncs that have left,
+    // saturating at 2, so that wc_msg sends no more Syncs than it can follow
+    output logic [NP-1:0][ND-1:0][1:0] fup_owed,
 
     input  logic       rpt_valid,
     input  wc_tx_rpt_t rpt,
@@ -527,5 +530,22 @@ module wc_sync
     end
   end
 `endif
+
+  // Follow_Ups owed: the port jobs of a port and domain, each of which may
+  // still request one, and a stamped record waiting for its pairing. A stale
+  // job is counted too, since it may already offer its Follow_Up.
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d < ND; d++) begin
+        logic [2:0] owed;
+        owed = 3'(pd_state[p][d] == PD_STAMPED);
+        for (int j = 0; j < JOBS; j++) begin
+          owed = owed + 3'(job_busy[j] && job_holds_relay[j] && job_port[j] == PORT_W'(p) &&
+                           job_domain[j] == DOMAIN_W'(d));
+        end
+        fup_owed[p][d] = (owed >= 3'd2) ? 2'd2 : owed[1:0];
+      end
+    end
+  end
 
 endmodule
