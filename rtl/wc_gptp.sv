@@ -897,6 +897,18 @@ module wc_gptp
   // engine never hands a Follow_Up request back inside the engine
   a_no_fup_hand_back :
   assert property (@(posedge clk) disable iff (!core_rst_n) !sync_tx_retry);
+
+  // The Follow_Ups of a port and domain are built in the order of their Syncs,
+  // so once that of the last two-step Sync reported is built, none is owed
+  for (genvar p = 0; p < NP; p++) begin : g_fup_order
+    for (genvar d = 0; d < ND; d++) begin : g_domain
+      a_fup_latest_last :
+      assert property (@(posedge clk) disable iff (!core_rst_n)
+          u_msg.fup_guard_valid && u_msg.fup_guard_latest && u_msg.build_job.port == p &&
+          u_msg.build_job.domain == d |-> fup_owed[p][d] == '0 &&
+          !u_msg.u_pending.fup_queued[p][d]);
+    end
+  end
 `endif
 
 endmodule

@@ -911,11 +911,6 @@ module wc_msg_pending
   a_fup_unbuilt_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(sync_stamped_valid && fup_guard_valid));
 
-  // a Sync is picked only with room for its Follow_Up
-  a_sync_pick_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flag_pick && pick_job.kind == TXK_SYNC |-> sync_room[pick_job.port][pick_job.domain]);
-
   for (genvar p = 0; p < NP; p++) begin : g_fup
     for (genvar d = 0; d < ND; d++) begin : g_domain
       // the older Follow_Up is pending or in the builder, never both

@@ -533,15 +533,20 @@ module wc_sync
 
   // Follow_Ups owed: the port jobs of a port and domain, each of which may
   // still request one, and a stamped record waiting for its pairing. A stale
-  // job is counted too, since it may already offer its Follow_Up.
+  // job is counted too, since it may already offer its Follow_Up. A job of an
+  // old relay counts as two. It may wait for its relay to be loaded while the
+  // current relay's jobs run, so no later Sync of the port may leave before
+  // its Follow_Up is requested, which keeps the requests in Sync order.
   always_comb begin
     for (int p = 0; p < NP; p++) begin
       for (int d = 0; d < ND; d++) begin
         logic [2:0] owed;
         owed = 3'(pd_state[p][d] == PD_STAMPED);
         for (int j = 0; j < JOBS; j++) begin
-          owed = owed + 3'(job_busy[j] && job_holds_relay[j] && job_port[j] == PORT_W'(p) &&
-                           job_domain[j] == DOMAIN_W'(d));
+          if (job_busy[j] && job_holds_relay[j] && job_port[j] == PORT_W'(p) &&
+              job_domain[j] == DOMAIN_W'(d)) begin
+            owed = owed + (job_old[j] ? 3'd2 : 3'd1);
+          end
         end
         fup_owed[p][d] = (owed >= 3'd2) ? 2'd2 : owed[1:0];
       end
