@@ -48,6 +48,8 @@ module tb_msg;
   logic sync_tx_retry;
   logic sync_replace_valid;
   logic [NP-1:0] sync_replace_ports;
+  // Follow_Ups the Sync relay owes each port and domain, driven by the tests
+  logic [NP-1:0][ND-1:0][1:0] fup_owed = '0;
   wc_tx_req_t sync_tx = '0;
   logic pdelay_tx_valid = 0, pdelay_tx_ready;
   wc_tx_req_t pdelay_tx = '0;
@@ -120,6 +122,7 @@ module tb_msg;
       .sync_tx_retry     (sync_tx_retry),
       .sync_replace_valid(sync_replace_valid),
       .sync_replace_ports(sync_replace_ports),
+      .fup_owed          (fup_owed),
       .pdelay_tx_valid   (pdelay_tx_valid),
       .pdelay_tx         (pdelay_tx),
       .pdelay_tx_ready   (pdelay_tx_ready),
@@ -564,6 +567,11 @@ module tb_msg;
   bit in_frame[NP];
   cpl_item_t cpl_q[NP][$];
   stamp_item_t stamp_q[NP][$];
+  // A completion the MAC keeps back while later ones pass it: that of the
+  // port's next frame of hold_kind (-1 for none) and hold_domain
+  int hold_kind[NP];
+  int hold_domain[NP];
+  cpl_item_t held_cpl[NP][$];
   longint last_rpt_due[NP];
   longint last_cpl_due[NP];
   bit stale_frame[NP];
@@ -596,6 +604,8 @@ module tb_msg;
       last_rpt_due[p] = 0;
       last_cpl_due[p] = 0;
       cnt_tx[p] = 0;
+      hold_kind[p] = -1;
+      hold_domain[p] = 0;
       frames_seen[p] = 0;
       pdreq_seq[p] = 0;
       pdreq_resync[p] = 0;
@@ -815,7 +825,12 @@ module tb_msg;
       c.due = cyc + $urandom_range(cpl_max[p], cpl_min[p]);
       if (c.due <= last_cpl_due[p]) c.due = last_cpl_due[p] + 1;
       last_cpl_due[p] = c.due;
-      cpl_q[p].push_back(c);
+      if (hold_kind[p] == int'(kind) && hold_domain[p] == dom) begin
+        held_cpl[p].push_back(c);
+        hold_kind[p] = -1;
+      end else begin
+        cpl_q[p].push_back(c);
+      end
       if (!drop) begin
         s.tag = tag;
         s.st = '0;
@@ -4673,6 +4688,329 @@ module tb_msg;
     check_tx_counts();
   endtask
 
+  // ------------------------------------------------------------------
+  // Room for the Follow_Ups of a port and domain
+  // ------------------------------------------------------------------
+  // fup_owed changes at a rising edge, as from a flop of wc_sync. With the
+  // model on it counts, per port and domain, the two-step Sync reports taken
+  // whose Follow_Up request has not been taken yet, saturating at 2. Otherwise
+  // it follows owed_set, which the tests write.
+  bit owed_model = 0;
+  int owed_count[NP][ND];
+  bit [1:0] owed_set[NP][ND];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NP; p++) for (int d = 0; d < ND; d++) owed_count[p][d] = 0;
+    end else if (owed_model) begin
+      if (sync_rpt_valid && sync_rpt_ready && rpt.kind == TXK_SYNC && rpt.two_step &&
+          !rpt.dropped) begin
+        owed_count[int'(rpt.port)][int'(rpt.domain)]++;
+      end
+      if (sync_tx_valid && sync_tx_ready && !sync_tx_retry && sync_tx.kind == TXK_FOLLOW_UP) begin
+        int p;
+        p = 0;
+        while (p < NP - 1 && !sync_tx.port_mask[p]) p++;
+        if (owed_count[p][int'(sync_tx.domain)] > 0) owed_count[p][int'(sync_tx.domain)]--;
+      end
+    end
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d < ND; d++) begin
+        fup_owed[p][d] <= owed_model ? 2'((owed_count[p][d] > 2) ? 2 : owed_count[p][d]) :
+            owed_set[p][d];
+      end
+    end
+  end
+
+  task automatic hold_completion(input int p, input wc_tx_kind_e kind, input int dom);
+    hold_kind[p]   = int'(kind);
+    hold_domain[p] = dom;
+  endtask
+
+  // Put back just after a rising edge, once the completion driven before it
+  // has been consumed
+  task automatic release_completion(input int p);
+    cpl_item_t item;
+    if (held_cpl[p].size() == 0) begin
+      fail($sformatf("port %0d: no completion held", p));
+      return;
+    end
+    item = held_cpl[p].pop_front();
+    @(posedge clk);
+    #0.2;
+    item.due = cyc;
+    cpl_q[p].push_front(item);
+  endtask
+
+  // Syncs A, B and C of port 4, domain 1 are sent and reported, and the MAC
+  // holds the completion of A's Follow_Up. B's Follow_Up waits pending behind
+  // that record and C's in the queued place. Sync D must then wait: it may
+  // leave once B's Follow_Up is built, which frees the pending place. Every
+  // Follow_Up then goes out in order, none handed back or refused.
+  localparam int LATE_CPL_HOLD = 1000;
+
+  task automatic test_fup_late_cpl();
+    int p;
+    int dom;
+    int sent;
+    bit last_done;
+    logic [15:0] seq[4];
+    logic [15:0] want_seq[$];
+    p = 4;
+    dom = 1;
+    load_gm_fields();
+    owed_model = 1;
+
+    // A and its Follow_Up, whose completion stays at the MAC
+    send_sync(NP'(1 << p), dom, 16'h0910);
+    wait_reported(p, dom, 1);
+    seq[0] = reported_seq[p][dom];
+    hold_completion(p, TXK_FOLLOW_UP, dom);
+    send_fup(p, dom, random_fup(seq[0]), 1, 16'h0920);
+    while (frames_kind[p][TXK_FOLLOW_UP] == 0) @(posedge clk);
+    order_log[p] = {};
+
+    // B's Follow_Up goes pending, C's into the queued place
+    for (int i = 1; i < 3; i++) begin
+      send_sync(NP'(1 << p), dom, 16'h0910 + 16'(i));
+      wait_reported(p, dom, i + 1);
+      seq[i] = reported_seq[p][dom];
+      send_fup(p, dom, random_fup(seq[i]), 1, 16'h0920 + 16'(i));
+    end
+    if (sync_handed_back != 0) fail("the Follow_Up of B or C was handed back");
+
+    // D, whose Follow_Up is requested once it is reported, as wc_sync does
+    sent = two_step_frames[p][dom];
+    last_done = 0;
+    fork
+      begin
+        wait_reported(p, dom, 4, LATE_CPL_HOLD + 20000);
+        seq[3] = reported_seq[p][dom];
+        send_fup(p, dom, random_fup(seq[3]), 1, 16'h0923);
+        last_done = 1;
+      end
+    join_none
+    send_sync(NP'(1 << p), dom, 16'h0913);
+    wait_cycles(LATE_CPL_HOLD);
+    if (two_step_frames[p][dom] != sent) fail("Sync D sent while the Follow_Ups of B and C waited");
+    if (frames_kind[p][TXK_FOLLOW_UP] != 1) fail("a Follow_Up left while A's completion was held");
+    if (sync_handed_back != 0) fail("a Follow_Up was handed back while A's completion was held");
+
+    release_completion(p);
+    while (!last_done) @(posedge clk);
+    drain();
+
+    // B's Follow_Up, then D's Sync and C's Follow_Up in either order, then D's Follow_Up
+    begin
+      int sync_frame;
+      int fup_frame;
+      int want[2][$];
+      sync_frame = {3'(TXK_SYNC), 2'b00, 2'(dom)};
+      fup_frame = {3'(TXK_FOLLOW_UP), 2'b00, 2'(dom)};
+      want[0] = {sync_frame, sync_frame, fup_frame, sync_frame, fup_frame, fup_frame};
+      want[1] = {sync_frame, sync_frame, fup_frame, fup_frame, sync_frame, fup_frame};
+      if (order_log[p] != want[0] && order_log[p] != want[1]) begin
+        string text;
+        text = "";
+        for (int i = 0; i < order_log[p].size(); i++) begin
+          text = {text, $sformatf(" %02x", order_log[p][i])};
+        end
+        fail($sformatf("frame order on port %0d:%s", p, text));
+      end else if (verbose) begin
+        $display("D's Sync %s C's Follow_Up", (order_log[p] == want[0]) ? "ahead of" : "after");
+      end
+    end
+    want_seq = {seq[0], seq[1], seq[2], seq[3]};
+    if (fup_seq_log[p][dom] != want_seq) begin
+      fail($sformatf("Follow_Up sequenceIds %p, expected %p", fup_seq_log[p][dom], want_seq));
+    end
+    if (seq[3] != seq[2] + 16'd1) begin
+      fail($sformatf("Sync D has sequenceId %0d after C's %0d", seq[3], seq[2]));
+    end
+    if (fup_bodies[p][dom].size() != 0) fail("a Follow_Up body was not sent");
+    expect_count("Follow_Ups handed back", sync_handed_back, 0);
+    expect_count("refused Follow_Ups", irq_refused, 0);
+    expect_count("NO_RECORD interrupts", irq_norecord, 0);
+    expect_count("Follow_Ups discarded with no record", cnt_discard[RSN_NO_RECORD][MSG_FOLLOW_UP],
+                 0);
+    expect_count("Syncs discarded with no record", cnt_discard[RSN_NO_RECORD][MSG_SYNC], 0);
+    expect_count("Syncs replaced", cnt_discard[RSN_REPLACED][MSG_SYNC], 0);
+    owed_model = 0;
+    check_tx_counts();
+  endtask
+
+  // The rule itself on port 6, domain 2, with fup_owed set by the test. Port
+  // 7 and domain 0 run beside it and are never held by it.
+  localparam int ROOM_HOLD = 400;
+  // Request or fup_owed change to the Sync's first beat, which takes 7 to 9
+  // cycles through the room flop, the pick, the build and the stream
+  localparam int ROOM_SYNC_BOUND = 16;
+
+  function automatic int syncs_sent(input int p, input int d);
+    return one_step_frames[p][d] + two_step_frames[p][d];
+  endfunction
+
+  // The new value drives fup_owed from the rising edge this returns at
+  task automatic set_owed(input int p, input int d, input int value);
+    @(negedge clk);
+    owed_set[p][d] = 2'(value);
+    @(posedge clk);
+  endtask
+
+  task automatic room_wait(input int p, input int d, input int sent, input string what);
+    int n;
+    n = 0;
+    while (syncs_sent(p, d) == sent && n < 3000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (syncs_sent(p, d) == sent) fail($sformatf("%s: Sync of port %0d never sent", what, p));
+  endtask
+
+  task automatic room_sent(input int p, input int d, input int sent, input longint start,
+                           input string what);
+    room_wait(p, d, sent, what);
+    if (verbose && syncs_sent(p, d) != sent) begin
+      $display("%0d: %s: first beat %0d cycles on", cyc, what, first_beat_cycle[p][$] - start);
+    end
+    if (syncs_sent(p, d) != sent && first_beat_cycle[p][$] - start > ROOM_SYNC_BOUND) begin
+      fail($sformatf("%s: Sync of port %0d began %0d cycles late, bound %0d", what, p,
+                     first_beat_cycle[p][$] - start, ROOM_SYNC_BOUND));
+    end
+  endtask
+
+  task automatic room_go(input int p, input int d, input logic [15:0] ref_id, input string what);
+    int sent;
+    sent = syncs_sent(p, d);
+    send_sync(NP'(1 << p), d, ref_id);
+    room_sent(p, d, sent, cyc, what);
+  endtask
+
+  task automatic room_held(input int p, input int d, input logic [15:0] ref_id, input string what);
+    int sent;
+    sent = syncs_sent(p, d);
+    send_sync(NP'(1 << p), d, ref_id);
+    wait_cycles(ROOM_HOLD);
+    if (syncs_sent(p, d) != sent) fail($sformatf("%s: Sync sent without room", what));
+  endtask
+
+  task automatic test_sync_room();
+    int p;
+    int d;
+    int q;
+    int other;
+    int reports;
+    int sent;
+    int sent_q;
+    int fups;
+    int mark;
+    int fup_frame;
+    logic [15:0] seq[$];
+    p = 6;
+    d = 2;
+    q = 7;
+    other = 0;
+    reports = 0;
+    fup_frame = {3'(TXK_FOLLOW_UP), 2'b00, 2'(d)};
+    load_gm_fields();
+    // completions ahead of the reports, so a Sync record is free once its report is taken
+    cpl_min[p] = 2;
+    cpl_max[p] = 2;
+
+    // two owed hold the Sync, but not port 7's of the same request
+    set_owed(p, d, 2);
+    sent = syncs_sent(p, d);
+    sent_q = syncs_sent(q, d);
+    send_sync(NP'(1 << p) | NP'(1 << q), d, 16'h0A00);
+    room_sent(q, d, sent_q, cyc, "port 7 beside a held port 6");
+    room_go(p, other, 16'h0A01, "domain 0 of a held port");
+    wait_cycles(ROOM_HOLD);
+    if (syncs_sent(p, d) != sent) fail("Sync sent with two Follow_Ups owed");
+
+    // back to none owed: the held Sync leaves
+    set_owed(p, d, 0);
+    room_sent(p, d, sent, cyc, "owed back to 0");
+    wait_reported(p, d, ++reports);
+    seq.push_back(reported_seq[p][d]);
+
+    // one owed and one report since the last build
+    set_owed(p, d, 1);
+    room_go(p, d, 16'h0A02, "one owed, one report");
+    wait_reported(p, d, ++reports);
+    seq.push_back(reported_seq[p][d]);
+
+    // one owed and two reports
+    room_held(p, d, 16'h0A03, "one owed, two reports");
+    room_go(p, other, 16'h0A04, "domain 0 beside two reports");
+
+    // building the Follow_Up of the older report leaves one report unbuilt
+    sent = syncs_sent(p, d);
+    mark = order_log[p].size();
+    send_fup(p, d, random_fup(seq[0]), 1, 16'h0A10);
+    room_wait(p, d, sent, "the older Follow_Up built");
+    wait_reported(p, d, ++reports);
+    seq.push_back(reported_seq[p][d]);
+    if (syncs_sent(p, d) != sent && order_log[p][mark] != fup_frame) begin
+      fail("the held Sync left before the older Follow_Up");
+    end
+
+    // the latest Follow_Up is built and its completion held
+    set_owed(p, d, 0);
+    hold_completion(p, TXK_FOLLOW_UP, d);
+    fups = frames_kind[p][TXK_FOLLOW_UP];
+    send_fup(p, d, random_fup(seq[2]), 1, 16'h0A11);
+    while (frames_kind[p][TXK_FOLLOW_UP] == fups) @(posedge clk);
+    room_go(p, d, 16'h0A05, "none owed, Follow_Up record busy");
+    wait_reported(p, d, ++reports);
+    seq.push_back(reported_seq[p][d]);
+
+    // a pending Follow_Up and one owed hold the Sync, as do pending and queued
+    send_fup(p, d, random_fup(seq[3]), 1, 16'h0A12);
+    set_owed(p, d, 1);
+    room_held(p, d, 16'h0A06, "one owed, one pending");
+    send_fup(p, d, random_fup(seq[3]), 1, 16'h0A13);
+    set_owed(p, d, 0);
+    sent = syncs_sent(p, d);
+    wait_cycles(ROOM_HOLD);
+    if (syncs_sent(p, d) != sent) fail("Sync sent with a pending and a queued Follow_Up");
+    mark = order_log[p].size();
+    release_completion(p);
+    room_wait(p, d, sent, "the pending Follow_Up built");
+    wait_reported(p, d, ++reports);
+    if (syncs_sent(p, d) != sent && order_log[p][mark] != fup_frame) begin
+      fail("the held Sync left before the pending Follow_Up");
+    end
+    drain();
+
+    // none owed: Syncs go whatever the reports whose Follow_Ups never come
+    for (int i = 0; i < 5; i++) begin
+      room_go(p, d, 16'h0A20 + 16'(i), $sformatf("none owed, report %0d", i));
+      wait_reported(p, d, ++reports);
+    end
+
+    // a link down clears the count, so two Syncs go with one owed
+    set_port_up(p, 0);
+    wait_cycles(50);
+    set_port_up(p, 1);
+    wait_cycles(50);
+    set_owed(p, d, 1);
+    for (int i = 0; i < 2; i++) begin
+      room_go(p, d, 16'h0A30 + 16'(i), $sformatf("one owed, report %0d after the link down", i));
+      wait_reported(p, d, ++reports);
+    end
+    room_held(p, d, 16'h0A32, "one owed, two reports after the link down");
+    sent = syncs_sent(p, d);
+    set_owed(p, d, 0);
+    room_sent(p, d, sent, cyc, "owed back to 0 after the link down");
+    drain();
+
+    if (fup_bodies[p][d].size() != 0) fail("a Follow_Up body was not sent");
+    expect_count("Follow_Ups handed back", sync_handed_back, 0);
+    expect_count("refused Follow_Ups", irq_refused, 0);
+    expect_count("Syncs replaced", cnt_discard[RSN_REPLACED][MSG_SYNC], 0);
+    check_tx_counts();
+  endtask
+
   task automatic request_race_test(input string name);
     case (name)
       "fup_report_wait": test_fup_report_wait();
@@ -4681,6 +5019,8 @@ module tb_msg;
       "role_return": test_role_return();
       "role_blip": test_role_blip();
       "role_pair": test_role_pair();
+      "fup_late_cpl": test_fup_late_cpl();
+      "sync_room": test_sync_room();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
