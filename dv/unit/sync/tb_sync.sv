@@ -55,6 +55,7 @@ module tb_sync;
   logic tx_retry;
   logic tx_replace_valid;
   logic [NP-1:0] tx_replace_ports;
+  logic [NP-1:0][ND-1:0][1:0] fup_owed;
   logic rpt_valid;
   wc_tx_rpt_t rpt;
   logic rpt_ready;
@@ -142,6 +143,7 @@ module tb_sync;
       .tx_retry        (tx_retry),
       .tx_replace_valid(tx_replace_valid),
       .tx_replace_ports(tx_replace_ports),
+      .fup_owed        (fup_owed),
       .rpt_valid       (rpt_valid),
       .rpt             (rpt),
       .rpt_ready       (rpt_ready),
@@ -733,6 +735,412 @@ module tb_sync;
       end
     end
     if (rst_n && (irq_set & ~(NUM_IRQ'(1) << IRQ_SYNC_TIMEOUT)) != '0) fail("unexpected interrupt");
+  end
+
+  // Follow_Ups owed. Each Sync report taken gets an entry, open while its
+  // relay lives as far as the testbench can tell from what it drove and saw.
+  // From the cycle after the report until its Follow_Up is taken the count
+  // must be at least 1, and 2 while two reports overlap. Open entries set that
+  // floor at once. Each Follow_Up take checks it again over the history of
+  // the count, since a request raised before its relay ended is still sent.
+  // With nothing open or offered for a port and domain and the transmit
+  // channel free, the count must be back to 0 within OWED_SETTLE cycles.
+  localparam int OWED_SETTLE = 200;
+  localparam longint unsigned OWED_HISTORY = 100_000;
+
+  typedef enum int {
+    RELAY_HELD,
+    RELAY_PAIRED,
+    RELAY_ENDED
+  } relay_state_e;
+
+  typedef struct {
+    relay_state_e state;
+    longint unsigned start;
+  } relay_t;
+
+  typedef struct {
+    int port;
+    int domain;
+    int relay;
+    longint unsigned reported;
+    longint unsigned expires;
+    bit open;
+    bit followed;
+    bit before_pairing;
+  } owed_entry_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    int value;
+  } owed_change_t;
+
+  typedef struct {
+    longint unsigned reported;
+    longint unsigned followed;
+  } owed_span_t;
+
+  relay_t owed_relay[int];
+  int newest_relay[ND];
+  int held_relay[ND];
+  bit held_one_step[ND];
+  bit held_timer[ND];
+  owed_entry_t owed_entry[int];
+  int owed_open[NP][ND];
+  bit reported_any[NP][ND];
+  longint last_ineligible[NP][ND];
+  longint unsigned owed_quiet[NP][ND];
+  bit owed_stuck_flagged[NP][ND];
+  bit owed_low_flagged[NP][ND];
+  owed_change_t owed_history[NP][ND][$];
+  owed_span_t owed_spans[NP][ND][$];
+  int owed_slave[ND];
+  logic [ND-1:0] owed_gm_self = '0;
+
+  // Coverage of the rule
+  int unsigned owed_closed[string];
+  int unsigned owed_pair_cycles = 0;
+  int unsigned owed_spans_checked = 0;
+  int unsigned owed_old_reports = 0;
+  int unsigned owed_before_pairing = 0;
+  int unsigned owed_after_pairing = 0;
+  int unsigned owed_late_reports = 0;
+
+  initial begin
+    for (int d = 0; d < ND; d++) begin
+      newest_relay[d] = -1;
+      held_relay[d] = -1;
+      held_one_step[d] = 1'b0;
+      held_timer[d] = 1'b0;
+      owed_slave[d] = -1;
+      for (int p = 0; p < NP; p++) begin
+        owed_open[p][d] = 0;
+        reported_any[p][d] = 1'b0;
+        last_ineligible[p][d] = -1;
+        owed_quiet[p][d] = 0;
+        owed_stuck_flagged[p][d] = 1'b0;
+        owed_low_flagged[p][d] = 1'b0;
+      end
+    end
+  end
+
+  function automatic bit owed_eligible(input int port, input int domain);
+    return port_role[domain][port] == ROLE_MASTER && port_up[port] && as_capable[port];
+  endfunction
+
+  // Smallest count over the cycles after `after` up to `through`
+  function automatic int owed_min(input int port, input int domain, input longint unsigned after,
+                                  input longint unsigned through);
+    int low;
+    low = 3;
+    for (int i = owed_history[port][domain].size() - 1; i >= 0; i--) begin
+      if (owed_history[port][domain][i].cycle > through) continue;
+      if (owed_history[port][domain][i].value < low) low = owed_history[port][domain][i].value;
+      if (owed_history[port][domain][i].cycle <= after + 1) break;
+    end
+    return low;
+  endfunction
+
+  function automatic void close_entry(input int key, input string reason);
+    int port;
+    int domain;
+    if (!owed_entry[key].open) return;
+    port = owed_entry[key].port;
+    domain = owed_entry[key].domain;
+    owed_entry[key].open = 1'b0;
+    owed_open[port][domain]--;
+    if (reason != "" && fup_owed[port][domain] != 0) owed_closed[reason]++;
+  endfunction
+
+  function automatic void close_port(input int port, input int domain, input string reason);
+    foreach (owed_entry[k]) begin
+      if (owed_entry[k].open && owed_entry[k].port == port && owed_entry[k].domain == domain) begin
+        close_entry(k, reason);
+      end
+    end
+  endfunction
+
+  function automatic void end_relay(input int relay, input string reason);
+    if (!owed_relay.exists(relay)) return;
+    owed_relay[relay].state = RELAY_ENDED;
+    foreach (owed_entry[k]) begin
+      if (owed_entry[k].open && owed_entry[k].relay == relay) close_entry(k, reason);
+    end
+  endfunction
+
+  function automatic void end_held(input int domain, input string reason);
+    if (held_relay[domain] >= 0) end_relay(held_relay[domain], reason);
+    held_relay[domain] = -1;
+  endfunction
+
+  function automatic void clear_domain(input int domain, input string reason);
+    foreach (owed_relay[r]) if (r / 65536 == domain) owed_relay[r].state = RELAY_ENDED;
+    foreach (owed_entry[k]) begin
+      if (owed_entry[k].open && owed_entry[k].domain == domain) close_entry(k, reason);
+    end
+    held_relay[domain] = -1;
+  endfunction
+
+  function automatic void start_relay(input int domain, input int relay, input relay_state_e state);
+    owed_relay[relay] = '{state, cycle};
+    newest_relay[domain] = relay;
+    if (state == RELAY_HELD) begin
+      held_relay[domain] = relay;
+      held_timer[domain] = 1'b0;
+      held_one_step[domain] = 1'b0;
+    end
+  endfunction
+
+  function automatic void pair_relay(input int domain);
+    owed_relay[held_relay[domain]].state = RELAY_PAIRED;
+    held_relay[domain] = -1;
+  endfunction
+
+  // A relay the testbench has not seen start is taken to live
+  function automatic bit relay_live(input int relay, input int port, input int domain);
+    if (!owed_relay.exists(relay)) return 1'b1;
+    return owed_relay[relay].state != RELAY_ENDED &&
+        longint'(owed_relay[relay].start) > last_ineligible[port][domain];
+  endfunction
+
+  // Span of one Follow_Up, and its overlap with each earlier one of the port and domain
+  function automatic void check_span(input int port, input int domain,
+                                     input longint unsigned reported);
+    owed_spans_checked++;
+    if (owed_min(port, domain, reported, cycle) < 1) begin
+      fail($sformatf("fup_owed of port %0d domain %0d fell to 0 after the report at cycle %0d",
+                     port, domain, reported));
+    end
+    for (int i = 0; i < owed_spans[port][domain].size(); i++) begin
+      longint unsigned from;
+      from = (reported > owed_spans[port][domain][i].reported) ? reported :
+          owed_spans[port][domain][i].reported;
+      if (owed_spans[port][domain][i].followed > from &&
+          owed_min(port, domain, from, owed_spans[port][domain][i].followed) < 2) begin
+        fail($sformatf("fup_owed of port %0d domain %0d below 2 with two owed, cycles %0d to %0d",
+                       port, domain, from + 1, owed_spans[port][domain][i].followed));
+      end
+    end
+    while (owed_spans[port][domain].size() != 0 &&
+           owed_spans[port][domain][0].followed + OWED_HISTORY < cycle) begin
+      void'(owed_spans[port][domain].pop_front());
+    end
+    owed_spans[port][domain].push_back('{reported, cycle});
+  endfunction
+
+  // Role, link and grandmaster changes as the scenario drives them, and once a
+  // cycle for ports that stay out of the master role
+  always @(negedge clk or port_role or port_up or as_capable or gm_change or gm_self) begin
+    if (rst_n) begin
+      for (int d = 0; d < ND; d++) begin
+        if (gm_change[d] || slave_of(d) != owed_slave[d] || (owed_gm_self[d] && !gm_self[d])) begin
+          clear_domain(d, "cleared");
+        end
+        for (int p = 0; p < NP; p++) begin
+          if (!owed_eligible(p, d)) begin
+            last_ineligible[p][d] = longint'(cycle);
+            if (owed_open[p][d] != 0) close_port(p, d, "not an eligible master");
+          end
+        end
+      end
+    end
+    for (int d = 0; d < ND; d++) owed_slave[d] = slave_of(d);
+    owed_gm_self = gm_self;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_entry.delete();
+      owed_relay.delete();
+      for (int d = 0; d < ND; d++) begin
+        newest_relay[d] = -1;
+        held_relay[d] = -1;
+        for (int p = 0; p < NP; p++) begin
+          owed_open[p][d] = 0;
+          reported_any[p][d] = 1'b0;
+          owed_quiet[p][d] = cycle;
+          owed_stuck_flagged[p][d] = 1'b0;
+          owed_low_flagged[p][d] = 1'b0;
+          owed_history[p][d].delete();
+          owed_spans[p][d].delete();
+        end
+      end
+    end else begin
+      // History of the count
+      for (int p = 0; p < NP; p++) begin
+        for (int d = 0; d < ND; d++) begin
+          if (owed_history[p][d].size() == 0 ||
+              owed_history[p][d][$].value != int'(fup_owed[p][d])) begin
+            owed_history[p][d].push_back('{cycle, int'(fup_owed[p][d])});
+          end
+          while (owed_history[p][d].size() > 1 &&
+                 owed_history[p][d][1].cycle + OWED_HISTORY < cycle) begin
+            void'(owed_history[p][d].pop_front());
+          end
+        end
+      end
+
+      // A receipt timeout has already ended the domain's relays when it is shown
+      for (int d = 0; d < ND; d++) if (sync_timeout[d]) clear_domain(d, "receipt timeout");
+
+      // Floor of the open entries, and the return to 0
+      for (int p = 0; p < NP; p++) begin
+        for (int d = 0; d < ND; d++) begin
+          int floor;
+          bit offered;
+          floor = (owed_open[p][d] > 2) ? 2 : owed_open[p][d];
+          if (int'(fup_owed[p][d]) < floor) begin
+            if (!owed_low_flagged[p][d]) begin
+              fail($sformatf("fup_owed of port %0d domain %0d is %0d with %0d reports owed",
+                             p, d, fup_owed[p][d], owed_open[p][d]));
+            end
+            owed_low_flagged[p][d] = 1'b1;
+          end else begin
+            owed_low_flagged[p][d] = 1'b0;
+          end
+          if (floor == 2) owed_pair_cycles++;
+
+          // A job that waits for the transmit channel keeps its request after
+          // its relay ends, so the count may wait for as long as the channel
+          offered = tx_valid && (!tx_ready || (tx.kind == TXK_FOLLOW_UP && tx.port_mask[p] &&
+                                               tx.domain == DOMAIN_W'(d)));
+          if (owed_open[p][d] != 0 || offered) owed_quiet[p][d] = cycle;
+          if (fup_owed[p][d] == 0) begin
+            owed_stuck_flagged[p][d] = 1'b0;
+          end else if (!owed_stuck_flagged[p][d] && !reported_any[p][d]) begin
+            fail($sformatf("fup_owed of port %0d domain %0d is %0d with no Sync of it reported",
+                           p, d, fup_owed[p][d]));
+            owed_stuck_flagged[p][d] = 1'b1;
+          end else if (!owed_stuck_flagged[p][d] && cycle > owed_quiet[p][d] + OWED_SETTLE) begin
+            fail($sformatf("fup_owed of port %0d domain %0d is %0d, nothing owed for %0d cycles",
+                           p, d, fup_owed[p][d], cycle - owed_quiet[p][d]));
+            owed_stuck_flagged[p][d] = 1'b1;
+          end
+        end
+      end
+
+      // An entry the testbench cannot place ends by the longest life of a relay
+      if (cycle % 64 == 0) begin
+        foreach (owed_entry[k]) begin
+          if (owed_entry[k].open && cycle > owed_entry[k].expires) close_entry(k, "expired");
+          if (!owed_entry[k].open && cycle > owed_entry[k].reported + OWED_HISTORY) begin
+            owed_entry.delete(k);
+          end
+        end
+      end
+
+      // Follow_Up timer starts, then the timeout of the held relay
+      for (int d = 0; d < ND; d++) begin
+        if (tmr_set_valid && tmr_set_ready && tmr_set.kind == TMR_FUP_TIMEOUT && !tmr_set.stop &&
+            tmr_set.domain == DOMAIN_W'(d) && held_relay[d] >= 0) begin
+          held_timer[d] = 1'b1;
+        end
+        if (tmr_valid && tmr.kind == TMR_FUP_TIMEOUT && tmr.domain == DOMAIN_W'(d) &&
+            held_relay[d] >= 0 && held_timer[d]) begin
+          end_held(d, "Follow_Up timeout");
+        end
+      end
+
+      // Syncs and Follow_Ups taken from the slave port
+      if (rx_valid && rx_ready && 32'(rx.domain) < ND && 32'(rx.port) < NP &&
+          port_role[rx.domain][rx.port] == ROLE_SLAVE) begin
+        int d;
+        int relay;
+        d = rx.domain;
+        relay = info_key(d, rx.sequence_id);
+        if (rx.msg_type == MSG_SYNC && (rx.flags & FLAG_TWO_STEP) != 0) begin
+          end_held(d, "replaced");
+          start_relay(d, relay, RELAY_HELD);
+        end else if (rx.msg_type == MSG_SYNC) begin
+          // A one-step Sync is taken at its second look, its pairing
+          if (held_relay[d] == relay) begin
+            pair_relay(d);
+          end else if (!owed_relay.exists(relay)) begin
+            end_held(d, "replaced");
+            start_relay(d, relay, RELAY_PAIRED);
+          end
+        end else if (rx.msg_type == MSG_FOLLOW_UP && held_relay[d] == relay &&
+                     !held_one_step[d]) begin
+          pair_relay(d);
+        end
+      end
+
+      // Sync requests: the first sign of a one-step Sync and of an origination.
+      // Originations count on from the last relayed Sync, so their ref_id may
+      // name an earlier relay that has ended.
+      if (tx_valid && tx_ready && tx.kind == TXK_SYNC && !tx.cancel) begin
+        int d;
+        int relay;
+        d = tx.domain;
+        relay = info_key(d, tx.ref_id);
+        if (!owed_relay.exists(relay) ||
+            (gm_self[d] && owed_relay[relay].state == RELAY_ENDED)) begin
+          if (gm_self[d]) begin
+            start_relay(d, relay, RELAY_PAIRED);
+          end else begin
+            end_held(d, "replaced");
+            start_relay(d, relay, RELAY_HELD);
+            held_one_step[d] = 1'b1;
+          end
+        end
+      end
+
+      // Follow_Ups taken
+      if (tx_valid && tx_ready && !tx_retry && tx.kind == TXK_FOLLOW_UP &&
+          $onehot(tx.port_mask)) begin
+        wc_tx_body_fup_t body;
+        int port;
+        int key;
+        body = wc_tx_body_fup_t'(tx.body);
+        port = $clog2(tx.port_mask);
+        key  = msg.key(port, tx.domain, body.sequence_id);
+        if (port < NP && owed_entry.exists(key) && !owed_entry[key].followed) begin
+          owed_entry[key].followed = 1'b1;
+          if (owed_entry[key].open) begin
+            if (owed_entry[key].before_pairing) owed_before_pairing++;
+            else owed_after_pairing++;
+          end
+          close_entry(key, "");
+          check_span(port, tx.domain, owed_entry[key].reported);
+        end
+      end
+
+      // Sync reports taken
+      if (rpt_valid && rpt_ready && rpt.kind == TXK_SYNC && 32'(rpt.port) < NP &&
+          32'(rpt.domain) < ND) begin
+        int port;
+        int d;
+        int key;
+        owed_entry_t entry;
+        port = rpt.port;
+        d = rpt.domain;
+        key = msg.key(port, d, rpt.sequence_id);
+        reported_any[port][d] = 1'b1;
+        if (!owed_entry.exists(key)) begin
+          entry.port = port;
+          entry.domain = d;
+          entry.relay = info_key(d, rpt.ref_id);
+          entry.reported = cycle;
+          entry.expires = cycle + msg.fup_timeout_cycles + 2000;
+          entry.followed = 1'b0;
+          entry.before_pairing = owed_relay.exists(entry.relay) &&
+              owed_relay[entry.relay].state == RELAY_HELD;
+          entry.open = rpt.two_step && !rpt.dropped;
+          if (entry.open && !relay_live(entry.relay, port, d)) begin
+            entry.open = 1'b0;
+            owed_late_reports++;
+          end
+          if (entry.open) begin
+            owed_open[port][d]++;
+            if (newest_relay[d] != entry.relay && newest_relay[d] >= 0 &&
+                owed_relay[newest_relay[d]].state == RELAY_PAIRED) begin
+              owed_old_reports++;
+            end
+          end
+          owed_entry[key] = entry;
+        end
+      end
+    end
   end
 
   // Nothing is offered or accepted while the DUT is in reset
@@ -3725,6 +4133,270 @@ module tb_sync;
     rx_offer_at_once = 1'b0;
   endtask
 
+  // Follow_Ups owed, checked every cycle by the block at the scoreboard.
+  // Domain 0 relays to five ports, with reports before and after its
+  // Follow_Up and domain 1 pairing in between. The late port then reports an
+  // old relay after the next Sync was taken, and the ALU is held from that
+  // report until the next Sync's report there, so both are owed at once.
+  // Relays with reports taken end by a Follow_Up timeout, a replacement,
+  // ports leaving the master role and grandmaster changes.
+  task automatic wait_report(input int port, input int domain, input logic [15:0] ref_id,
+                             input int limit, output bit seen);
+    seen = 1'b0;
+    for (int c = 0; c < limit && !seen; c++) begin
+      @(posedge clk);
+      seen = rpt_valid && rpt_ready && rpt.kind == TXK_SYNC && rpt.port == PORT_W'(port) &&
+          rpt.domain == DOMAIN_W'(domain) && rpt.ref_id == ref_id;
+    end
+  endtask
+
+  task automatic wait_fup_timeout(input int domain, input int limit, output bit seen);
+    seen = 1'b0;
+    for (int c = 0; c < limit && !seen; c++) begin
+      @(posedge clk);
+      seen = tmr_valid && tmr.kind == TMR_FUP_TIMEOUT && tmr.domain == DOMAIN_W'(domain);
+    end
+  endtask
+
+  task automatic test_fup_owed();
+    int late;
+    int busy;
+    int masters0[$];
+    int masters1[$];
+    bit seen;
+    bit paired_first;
+    logic [15:0] sequence_a;
+    logic [15:0] sequence_b;
+    logic [15:0] sequence_other;
+    string reasons[4] = '{"Follow_Up timeout", "replaced", "not an eligible master", "cleared"};
+    late = 9;
+    busy = 5;
+    masters0 = '{2, 3, 5, 7, 9};
+    masters1 = '{2, 3, 6, 8};
+    for (int p = 0; p < NP; p++) begin
+      port_role[0][p] = (p == 0) ? ROLE_SLAVE : (p inside {masters0}) ? ROLE_MASTER : ROLE_DISABLED;
+      port_role[1][p] = (p == 4) ? ROLE_SLAVE : (p inside {masters1}) ? ROLE_MASTER : ROLE_DISABLED;
+    end
+    wait_cycles(20);
+    relay_round(0);
+    relay_round(1);
+    pause_round();
+
+    // Reports before and after the upstream Follow_Up, domain 1 paired in between
+    for (int round = 0; round < 6; round++) begin
+      foreach (masters0[i]) msg.report_hold[masters0[i]] = $urandom_range(1) ? 900 : 0;
+      msg.report_hold[2] = 0;
+      msg.report_hold[3] = 900;
+      alu_ready_percent = (round % 3 == 1) ? 30 : 70;
+      msg.ctx_ready_percent = (round % 2 == 1) ? 40 : 80;
+      sequence_a = next_sequence[0]++;
+      send_sync(0, 0, sequence_a);
+      wait_cycles(150);
+      sequence_other = next_sequence[1]++;
+      send_sync(1, 4, sequence_other);
+      wait_cycles(200 + $urandom_range(100));
+      foreach (masters0[i]) msg.report_hold[masters0[i]] = 0;
+      send_fup(1, 4, sequence_other);
+      wait_cycles(100 + $urandom_range(200));
+      send_fup(0, 0, sequence_a);
+      pause_round();
+    end
+    alu_ready_percent = 70;
+    msg.ctx_ready_percent = 80;
+
+    // The late port reports A after B was taken, and B paired before that in
+    // even rounds and after it in odd ones
+    for (int round = 0; round < 4; round++) begin
+      paired_first = round % 2 == 0;
+      relay_round(1, 300);
+      pause_round();
+      msg.report_hold[late] = 2600 + $urandom_range(400);
+      sequence_a = next_sequence[0]++;
+      send_sync(0, 0, sequence_a);
+      wait_cycles(200);
+      msg.report_hold[late] = 0;
+      wait_cycles(100 + $urandom_range(300));
+      send_fup(0, 0, sequence_a);
+      wait_cycles(900);
+      sequence_b = next_sequence[0]++;
+      send_sync(0, 0, sequence_b);
+      if (paired_first) begin
+        wait_cycles(300);
+        send_fup(0, 0, sequence_b);
+      end
+      wait_report(late, 0, sequence_a, 4000, seen);
+      if (!seen) fail("A's report on the late port was not taken");
+      alu_ready_percent = 0;
+      wait_report(late, 0, sequence_b, 1000, seen);
+      if (!seen) fail("B's report on the late port was not taken while A's job waited");
+      wait_cycles(20);
+      alu_ready_percent = 70;
+      if (!paired_first) begin
+        wait_cycles(200);
+        send_fup(0, 0, sequence_b);
+      end
+      pause_round();
+      if (followups_of_port(0, sequence_a, late) != 1) fail("no Follow_Up of A on the late port");
+      if (followups_of_port(0, sequence_b, late) != 1) fail("no Follow_Up of B on the late port");
+    end
+
+    // Follow_Up timeouts. The busy port reports just before the timeout and
+    // its port job waits for the ALU when the relay ends. The late port
+    // reports after it, and in the second round the lost Follow_Up comes late.
+    msg.fup_timeout_cycles = 3000;
+    for (int round = 0; round < 2; round++) begin
+      relay_round(1, 300);
+      pause_round();
+      msg.report_hold[busy] = 2700;
+      msg.report_hold[late] = 3400;
+      sequence_a = next_sequence[0]++;
+      send_sync(0, 0, sequence_a);
+      expected_reason[RSN_FUP_TIMEOUT]++;
+      wait_cycles(200);
+      msg.report_hold[busy] = 0;
+      msg.report_hold[late] = 0;
+      wait_report(busy, 0, sequence_a, 3500, seen);
+      if (!seen) fail("the busy port's report was not taken before the timeout");
+      alu_ready_percent = 0;
+      wait_fup_timeout(0, 1000, seen);
+      if (!seen) fail("no Follow_Up timeout");
+      wait_cycles(20);
+      alu_ready_percent = 70;
+      if (round == 1) send_discarded_fup(0, 0, sequence_a, RSN_FUP_LATE);
+      pause_round();
+    end
+    msg.fup_timeout_cycles = 6000;
+
+    // A held Sync with its reports taken, replaced by the next one
+    for (int round = 0; round < 2; round++) begin
+      relay_round(1, 300);
+      sequence_a = next_sequence[0]++;
+      send_sync(0, 0, sequence_a);
+      wait_rx_idle();
+      wait_cycles(300);
+      sequence_b = next_sequence[0]++;
+      expected_reason[RSN_REPLACED]++;
+      send_sync(0, 0, sequence_b);
+      wait_cycles(300);
+      send_fup(0, 0, sequence_b);
+      pause_round();
+    end
+
+    // Master ports leave with reports taken: two with their records stamped,
+    // port 3 with its port job held in the ALU. In the second round port 7
+    // loses its link instead of the late port leaving the master role.
+    for (int round = 0; round < 2; round++) begin
+      int gone[$];
+      relay_round(1, 300);
+      pause_round();
+      msg.report_hold[3] = 400;
+      sequence_a = next_sequence[0]++;
+      send_sync(0, 0, sequence_a);
+      wait_cycles(200);
+      msg.report_hold[3] = 0;
+      wait_report(3, 0, sequence_a, 1000, seen);
+      if (!seen) fail("port 3's report was not taken");
+      alu_ready_percent = 0;
+      wait_cycles(5);
+      gone = (round == 0) ? '{3, 5, late} : '{3, 5, 7};
+      port_role[0][3] = ROLE_DISABLED;
+      port_role[0][5] = ROLE_PASSIVE;
+      if (round == 0) port_role[0][late] = ROLE_PASSIVE;
+      else port_up[7] = 1'b0;
+      foreach (gone[i]) forbid_port[port_key(0, sequence_a, gone[i])] = 1'b1;
+      wait_cycles(30);
+      alu_ready_percent = 70;
+      wait_cycles(200);
+      send_fup(0, 0, sequence_a);
+      pause_round();
+      foreach (masters0[i]) port_role[0][masters0[i]] = ROLE_MASTER;
+      port_up = '1;
+      wait_cycles(20);
+    end
+
+    // Grandmaster changes: one with a held Sync whose records are stamped,
+    // one after the pairing with the late port's report still to come
+    for (int round = 0; round < 2; round++) begin
+      relay_round(1, 300);
+      pause_round();
+      msg.report_hold[late] = (round == 1) ? 900 : 0;
+      sequence_a = next_sequence[0]++;
+      send_sync(0, 0, sequence_a);
+      wait_cycles(200);
+      msg.report_hold[late] = 0;
+      if (round == 1) begin
+        wait_cycles(100);
+        send_fup(0, 0, sequence_a);
+        forbid_port[port_key(0, sequence_a, late)] = 1'b1;
+      end
+      wait_rx_idle();
+      wait_cycles(300);
+      gm_change[0] = 1'b1;
+      @(posedge clk);
+      gm_change[0] = 1'b0;
+      sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+      wait_cycles(20);
+      if (round == 0) send_discarded_fup(0, 0, sequence_a, RSN_FUP_EARLY);
+      pause_round();
+    end
+
+    // A grandmaster change while a Follow_Up waits for tx_ready. That request,
+    // and those of jobs already waiting for the channel, leave after the
+    // clearing. The others are not checked here.
+    begin
+      int offered_port;
+      relay_round(1, 300);
+      pause_round();
+      sequence_a = next_sequence[0]++;
+      send_sync(0, 0, sequence_a);
+      wait_rx_idle();
+      wait_cycles(300);
+      @(negedge clk);
+      msg.tx_stall = 1'b1;
+      send_fup(0, 0, sequence_a);
+      info[info_key(0, sequence_a)].relay = EXPECT_ANY;
+      seen = 1'b0;
+      for (int c = 0; c < 2000 && !seen; c++) begin
+        @(posedge clk);
+        seen = tx_valid && tx.kind == TXK_FOLLOW_UP && tx.domain == '0 && tx.ref_id == sequence_a;
+      end
+      if (!seen) fail("no Follow_Up offered while tx_ready was held low");
+      offered_port = $clog2(tx.port_mask);
+      wait_cycles(20);
+      gm_change[0] = 1'b1;
+      @(posedge clk);
+      gm_change[0] = 1'b0;
+      sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+      wait_cycles(300);
+      @(negedge clk);
+      msg.tx_stall = 1'b0;
+      pause_round();
+      if (followups_of_port(0, sequence_a, offered_port) != 1) begin
+        fail("the Follow_Up offered at the clearing was not taken after it");
+      end
+    end
+
+    relay_round(0);
+    relay_round(1);
+    pause_round();
+
+    foreach (owed_closed[reason]) begin
+      $display("fup_owed: %0d reports closed by %s with a count shown", owed_closed[reason],
+               reason);
+    end
+    if (owed_pair_cycles == 0) fail("no port and domain owed two Follow_Ups at once");
+    if (owed_old_reports == 0) fail("no old relay reported after the next Sync paired");
+    if (owed_before_pairing == 0 || owed_after_pairing == 0) begin
+      fail("no Follow_Up of a report before the pairing or none of one after it");
+    end
+    if (owed_late_reports == 0) fail("no report came after its relay had ended");
+    foreach (reasons[i]) begin
+      if (!owed_closed.exists(reasons[i])) begin
+        fail({"no report with a count shown closed by ", reasons[i]});
+      end
+    end
+  endtask
+
   task automatic run_test(input string name);
     $display("test %s", name);
     case (name)
@@ -3762,6 +4434,7 @@ module tb_sync;
       "report_wait": test_report_wait();
       "report_race": test_report_race();
       "stale_entry": test_stale_entry();
+      "fup_owed": test_fup_owed();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -3786,6 +4459,8 @@ module tb_sync;
         checks, fups_seen, servo_seen, worst_error);
     $display("one-step requests %0d for %0d ports, frames %0d, worst frame error %0.3f units",
              onestep_seen, onestep_ports_seen, onestep_frames, onestep_frame_worst);
+    $display("fup_owed: %0d Follow_Ups checked, %0d cycles with two owed, %0d old relay reports",
+             owed_spans_checked, owed_pair_cycles, owed_old_reports);
     errors += gm.errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
