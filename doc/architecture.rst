@@ -78,8 +78,12 @@ keeps its values in a bank of its own in the context RAM, and each Follow_Up
 request carries all that its frame needs, the Follow_Up information TLV
 fields included. A Follow_Up whose Sync was reported late, or that waits
 behind a stalled MAC, thus carries its own Sync's values however many Syncs
-have followed it, and one stalled port holds up only its own frames. In a domain where this system is grandmaster it originates the
-Syncs itself, with the domain time at egress in each Follow_Up.
+have followed it. ``wc_sync`` also tells ``wc_msg`` how many Follow_Ups each
+port and domain may still be owed, so that ``wc_msg`` sends no Sync whose
+Follow_Up it could not keep (see Transmit path). One stalled port therefore
+holds up only its own frames. In a domain where this system is grandmaster it
+originates the Syncs itself, with the domain time at egress in each
+Follow_Up.
 
 Transmit path
 -------------
@@ -96,6 +100,13 @@ macros. The lower macro holds the 40 port-domain contexts with the port and
 domain words. The upper one holds the relay banks, which only ``wc_sync``
 uses, a second Follow_Up body per port and domain, and a word of TLV fields
 beside each of the two Follow_Up bodies.
+
+A port and domain thus has two places for Follow_Ups, and the Follow_Up guard
+of ``wc_msg`` names the last two Syncs it sent two-step. ``wc_msg`` picks a
+Sync of a port and domain only while every Follow_Up it may then owe fits the
+two places and is still named by the guard when it is built. A Follow_Up
+request of ``wc_sync`` therefore always finds a place, and a port whose MAC
+holds its completions delays only its own Syncs of the domain.
 
 A one-step Sync needs its correctionField final when its last byte passes the
 shim, which is under 30 byte times after the start of frame. So the correction
@@ -192,7 +203,8 @@ beside ``make synth``.
      - 2,000. Synthesis (``make synth``) puts it over its share, because each
        port's output register holds ``tkeep`` and the frame tag beside
        ``tdata`` (80 flip-flops) so that every ``m_axis`` output comes
-       straight from a flop
+       straight from a flop, and every port and domain keeps its Follow_Up
+       room in three flip-flops
    * - ``wc_alu``
      - 1,500
    * - ``wc_bmca``
@@ -200,7 +212,8 @@ beside ``make synth``.
    * - ``wc_tio``
      - 1,500
    * - ``wc_sync``
-     - 1,200. Synthesis (``make synth``) puts it a few flip-flops over
+     - 1,200. Synthesis (``make synth``) puts it over its share, mostly for
+       the old-relay entries of every port and domain (840 flip-flops)
    * - ``wc_rx_dispatch``
      - 1,000
    * - ``wc_vclk``

@@ -229,7 +229,9 @@ of the transmit request changes (DR-18, DR-19, DR-24) found DR-25 to DR-27 and
 the role return of DR-19. The relay banks and the two-deep Follow_Up queue of
 DR-28 to DR-30 changed the architecture of ``wc_sync`` and ``wc_msg`` again,
 and a review of that change found DR-31 to DR-33. DR-34 and DR-35 close what
-DR-32 left open at the old-relay entries.
+DR-32 left open at the old-relay entries. DR-36 came from completions that a
+MAC returned late, and it bounds the Syncs that ``wc_msg`` sends a port by the
+Follow_Ups it can keep.
 
 .. list-table::
    :header-rows: 1
@@ -349,7 +351,8 @@ DR-32 left open at the old-relay entries.
      - ``wc_msg`` queues the Follow_Ups of a port and domain two deep and
        hands back only a third. A handed-back job moves to a retry state
        that does not use the loaded context, waits in its slot until its
-       relay is loaded again and then offers again.
+       relay is loaded again and then offers again, later completed by
+       DR-36.
      - ``sync_stall_others``, ``sync_fup_hand_back``, ``msg_fup_queue``,
        ``sys_fup_stall``
    * - DR-29
@@ -429,3 +432,28 @@ DR-32 left open at the old-relay entries.
        ``wc_msg`` has taken every Sync request of the domain.
      - ``sys_fup_stall`` (replacements on the stalled port in each domain),
        no unit test isolates the case
+   * - DR-36
+     - Completions carry the frame's tag and may come late. Port 9's MAC
+       holds the completion of the Follow_Up of Sync A while Syncs B, C and D
+       of the same domain leave the port. B's Follow_Up waits for A's record,
+       C's takes the second place and D's is handed back. When A's completion
+       comes, the guard names only C and D, so B's Follow_Up is refused
+       (``RSN_NO_RECORD``, ``IRQ_FUP_REFUSED``) and B never gets one. With
+       handed-back Follow_Ups of three domains of one port, all three job
+       slots of ``wc_sync`` wait in their retry state, and no Sync of any
+       domain is relayed until that MAC returns its completions.
+     - high
+     - ``wc_sync`` gives ``wc_msg`` the Follow_Ups it still owes each port
+       and domain (``fup_owed``), and ``wc_msg`` counts the two-step Syncs
+       reported after the Sync of the last Follow_Up built. A Sync of a port and domain
+       is picked only while every Follow_Up it may then owe fits the two
+       places and is named by the guard when built, so a Follow_Up request
+       always finds a place (``a_no_fup_hand_back``). A job of an old relay
+       counts as two Follow_Ups owed, so the next Sync of its port waits
+       until the old job has requested its Follow_Up, and the requests of a
+       port and domain come in Sync order (``a_fup_latest_last``). A Sync without room
+       waits as a flag and can be replaced. The hand-back of ``wc_msg`` and
+       the retry state of ``wc_sync`` remain for a request that finds both
+       places taken, which only their unit tests give.
+     - ``sys_late_cpl_fup``, ``sys_late_cpl_domains``, ``sys_late_cpl_random``,
+       ``msg_fup_late_cpl``, ``msg_sync_room``, ``sync_fup_owed``

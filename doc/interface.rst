@@ -276,8 +276,14 @@ Requests that meet
        domain from pairing. On the held port a domain has at most one Sync
        between the engine and the line, so a newer Sync replaces one that
        waits behind it, counted as a Sync discard of the port with reason
-       ``RSN_REPLACED``. Each Sync that leaves the port with twoStepFlag set
-       gets exactly one Follow_Up after it, with that Sync's
+       ``RSN_REPLACED``. A Sync of the held port also waits while its
+       Follow_Up could not follow, that is while two Follow_Ups of its domain
+       are still to come on the port, or one is and two Syncs have left
+       two-step after the Sync of the last Follow_Up built (transmit
+       specification, Follow_Up room). For example, when the MAC holds the
+       completion of the Follow_Up of Sync A, Syncs B and C still leave, and
+       Sync D waits until B's Follow_Up has followed A's. Each Sync that leaves the port with
+       twoStepFlag set gets exactly one Follow_Up after it, with that Sync's
        preciseOriginTimestamp, correction and Follow_Up information TLV
        fields, however many Syncs arrived upstream meanwhile, unless the
        relay of that Sync ended first (as above). The Follow_Ups of a port

@@ -54,7 +54,11 @@ request and response structs are type parameters (``alu_req_t``,
        Follow_Up requests. A request is held unchanged until ``tx_ready``.
    * - ``tx_retry``
      - High with ``tx_ready`` when ``wc_msg`` hands a Follow_Up back. The job
-       keeps it and offers it again unchanged (see Meeting requests).
+       keeps it and offers it again unchanged (see Meeting requests). Inside
+       ``wc_gptp`` it stays low (see Follow_Ups owed).
+   * - ``fup_owed``
+     - To ``wc_msg``, per port and domain, the Follow_Ups that may still be
+       requested there, saturating at 2 (see Follow_Ups owed).
    * - ``tx_replace_valid``, ``tx_replace_ports``
      - From ``wc_msg``, high for one cycle when a Sync request (``cancel`` = 0)
        is applied there, with a bit set for every port whose pending Sync of the
@@ -272,7 +276,9 @@ Because the shift waits for the domain's one-step prepare and its request, a
 prepare ends while its relay is current, with its request or at a clearing
 (see One-step transmit). The Follow_Up guard of ``wc_msg`` takes the
 Follow_Up of either of the last two Syncs that a port sent two-step in a
-domain (see the transmit specification, Follow_Up guard).
+domain (see the transmit specification, Follow_Up guard), and ``wc_msg``
+sends a port no Sync of a domain whose Follow_Up could fall outside those two
+(see Follow_Ups owed).
 
 Follow_Up computation
 ---------------------
@@ -976,9 +982,11 @@ domain while the sequencer waits.
 
 ``wc_msg`` hands a Follow_Up back when two Follow_Ups of the same port and
 domain already wait there (transmit specification, Replacement and
-withdrawal). The job then keeps its Follow_Up and the channel is free again
-in the next cycle. The turn moves to the slot after that job, so every other
-job that wants to send is offered before it offers again, and one waiting
+withdrawal). Inside ``wc_gptp`` that never happens, because ``wc_msg`` sends
+no Sync whose Follow_Up would not find a place (see Follow_Ups owed), but the
+unit handles a hand-back as follows, and its unit tests drive one. The job
+keeps its Follow_Up and the channel is free again in the next cycle. The turn
+moves to the slot after that job, so every other job that wants to send is offered before it offers again, and one waiting
 port does not hold the others. For example, with slot 0 waiting for port 5
 and slots 1 and 2 holding Follow_Ups of ports 2 and 7, the channel offers
 slot 1, then slot 2, and only then slot 0 again. The turn starts at slot 0
@@ -993,12 +1001,11 @@ that is not loaded does, until the loader reloads its bank. The reloaded words
 give the same ``ref_id`` and upstream fields, so the request is offered again
 unchanged. An originated Follow_Up keeps the rate offset of its first offer,
 because a reload takes the domain's anchor afresh and ``Ar`` may have moved
-since. For example, port 8's MAC stops taking frames while two
-Follow_Ups of domain 0 wait for it in ``wc_msg``, so the Follow_Up of Sync B
-of domain 0 for port 8 is handed back. Sync C of domain 1 then pairs, and its
-Follow_Ups go out on every other master port while B's job waits. Once port 8
-takes frames again, B's job offers again, after a reload of B's bank if C's
-context is still loaded.
+since. For example, ``wc_msg`` hands back the Follow_Up of Sync B of domain 0
+for port 8, because two Follow_Ups of domain 0 already wait there. Sync C of
+domain 1 then pairs, and its Follow_Ups go out on every other master port
+while B's job waits. Once a place is free on port 8, B's job offers again,
+after a reload of B's bank if C's context is still loaded.
 
 Counter events wait in a two-entry queue and timer starts and stops in a
 four-entry queue. A sequencer step is taken only when the queues have room for all that
@@ -1016,6 +1023,36 @@ example, the loader reloads Sync A's bank for a late report of A while Sync C
 is current, and its last word returns in the cycle where a grandmaster change
 clears the domain. A's relay ends there, so the context stays not ready, and
 A's waiting port job leaves as stale.
+
+Follow_Ups owed
+---------------
+
+``fup_owed[p][d]`` tells ``wc_msg`` how many Follow_Ups we may still request
+for port ``p`` in domain ``d``, saturating at 2. It counts every busy port or
+record job of ``(p, d)``, because each may still request a Follow_Up, and one
+more when the relay record of ``(p, d)`` is *stamped*. A job of an old relay
+counts as two. Such a job may wait for its relay to be loaded while the jobs
+of the current relay run, so without it the port's next Sync of the domain
+could leave, and its Follow_Up be requested, before the old one. With it the
+next Sync waits until the old job's Follow_Up is requested, and the
+Follow_Ups of a port and domain are requested in the order of their Syncs. A
+one-step prepare is not counted. A stale job is counted too, because it may
+already be offering its request. The count is combinational from the job
+slots and record states.
+
+``wc_msg`` adds the Follow_Ups it holds for ``(p, d)`` and picks a Sync of
+``(p, d)`` only while the Follow_Up of that Sync would find a place and be
+named by the guard (transmit specification, Follow_Up room). So every
+Follow_Up request we make is taken into a place, and no job reaches the retry
+state inside ``wc_gptp``. A held port then delays only its own Syncs of the
+domain, and the three job slots keep serving the other ports and domains.
+
+A *sent* record and an old-relay entry need no count. Their Sync is either
+still a flag in ``wc_msg``, or it holds its Sync record there until we take
+its report, and no other Sync of the port and domain is picked meanwhile. We
+start a port job in the cycle where ``wc_msg`` frees that record, and
+``wc_msg`` keeps the port's next Sync of the domain back in that cycle, so the
+job is counted before that Sync can be picked.
 
 Reset
 -----
@@ -1146,8 +1183,9 @@ the completed correction against the domain time at the egress within 1 ns.
 Every transmit request must stay unchanged until ``tx_ready``, and a Follow_Up
 that is handed back must be offered again unchanged. The ``wc_msg`` model can
 stall the Follow_Ups of one port with both places of a domain taken, so that
-every further Follow_Up of that port and domain is handed back. It sends a port of a one-step
-request two-step at once when its ``one_step_enable`` is clear as it takes the
+every further Follow_Up of that port and domain is handed back. These
+hand-backs are the unit's own case, which ``fup_owed`` rules out inside
+``wc_gptp``. It sends a port of a one-step request two-step at once when its ``one_step_enable`` is clear as it takes the
 request, as ``wc_msg`` does, and reports each frame's twoStepFlag. A port must
 get a Follow_Up for every reported Sync that left two-step and none for one
 that left one-step. The ``wc_msg`` model can hold ``tx_ready`` low for a set number of cycles on every

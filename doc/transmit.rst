@@ -62,7 +62,8 @@ is counted, and the source offers it again later.
        flag. Behind a pending Follow_Up of its port and domain it writes them
        to the second Follow_Up word of the port and domain and its TLV word
        instead. A request that finds both taken is handed back at once
-       (``sync_tx_retry``)
+       (``sync_tx_retry``). Inside ``wc_gptp`` none does (see Follow_Up
+       room)
      - when the context RAM writes are granted, or in the cycle it arrives if
        it is handed back
    * - ``wc_pdelay``, ``TXK_PDELAY_REQ``
@@ -155,10 +156,11 @@ builder or being built) is taken into the second Follow_Up word of the port
 and domain (``ctx_fup_queue_addr(p, d)``, see Context RAM). It becomes the
 pending one, with its own body, once the one before it has been picked and
 built, so the Follow_Ups of a port and domain leave in order, each with its
-own body and TLV fields. We need this because ``wc_sync`` may still owe a port
-the Follow_Ups of several relays of a domain, and each Sync sent two-step must
-get its own Follow_Up. For example, port 5 holds two Syncs of other domains in its slots
-while its MAC stalls. The Follow_Up of Sync A (domain 0) is pending when that
+own body and TLV fields. We need two places because a port may still be owed
+the Follow_Up of one Sync when that of the next Sync is requested, and each
+Sync sent two-step must get its own Follow_Up. No Sync is sent whose
+Follow_Up could need a third place (see Follow_Up room). For example, port 5
+holds two Syncs of other domains in its slots while its MAC stalls. The Follow_Up of Sync A (domain 0) is pending when that
 of Sync B arrives, and B's request is taken into the second word. Once the MAC
 takes a frame, A's Follow_Up is picked first on the port (see Scheduling), and
 the port sends A's Follow_Up and then B's. The ``msg_fup_queue`` unit test
@@ -166,24 +168,19 @@ runs this case with each of the two words as the first place and a third
 request handed back, and takes the port down with two Follow_Ups waiting,
 which drops both.
 
-Only a request that finds both places taken is handed back, in the cycle it
-arrives (``sync_tx_ready`` and ``sync_tx_retry`` high together). ``wc_sync``
-keeps it and offers it again, unchanged, after its other requests waiting to
-be sent (sync relay specification, Meeting requests). The hand-backs end once
-the pending Follow_Up has been picked and built, which needs a free slot on
-the port and a free Follow_Up record (the Follow_Up before it has had its
-report and completion). A request for a port that is down is refused at once
-with ``RSN_LINK_DOWN``. Because no request holds ``sync_tx``, a MAC that stops
-taking frames on one port never stops the channel, and the Syncs, withdrawals
-and Follow_Ups of the other ports are still taken. This also keeps the report path moving. For
-example, port 5's Follow_Up F0 has its report back late, F1 waits for F0's
-record, F2 waits in the second word and F3 is handed back. Meanwhile Syncs on
-ports 0 to 3 report, and their Follow_Ups take the channel between F3's
-offers. That frees the job slots in which ``wc_sync`` takes Sync reports, so
-the report register drains, F0's report is taken and F1, F2 and F3 follow.
-Had F3 held the channel, no job slot would have come free and F0's report
-would never have been taken. The ``msg_fup_report_wait`` unit test runs this
-example.
+Inside ``wc_gptp`` a Follow_Up request always finds a free place, because of
+the Follow_Up room, and the assertion ``a_no_fup_hand_back`` of ``wc_gptp``
+checks that ``sync_tx_retry`` never rises there. As a unit, ``wc_msg`` hands
+back a request that finds both places taken, in the cycle it arrives
+(``sync_tx_ready`` and ``sync_tx_retry`` high together). ``wc_sync`` keeps it
+and offers it again, unchanged, after its other requests waiting to be sent
+(sync relay specification, Meeting requests). No Follow_Up request therefore
+holds ``sync_tx`` while it waits for a place, and the Syncs, withdrawals and
+Follow_Ups of other ports are still taken. The ``msg_fup_report_wait`` unit
+test offers a third Follow_Up of port 5 (F3) while the report of F0 comes back
+late, F1 waits for F0's record and F2 waits in the second word. F3 is handed
+back at every offer, Follow_Ups of ports 0 to 3 are taken between its offers,
+and F1, F2 and F3 leave in order once F0's report is taken.
 
 A Sync request also withdraws the pending Syncs of its domain on ports outside
 its mask, counted as ``RSN_REPLACED``. We do this because the Sync ref_id is
@@ -224,10 +221,11 @@ Scheduling
 
 A port is eligible when it is up, one of its two slots is free, and at least
 one of its flags is set whose record is free. A Sync flag also needs the port
-to be a master port of its domain and no mark of having left that role (see
-Replacement and withdrawal), and it is skipped while a Sync request of
-its domain is held on ``sync_tx``. The one exception is a one-step Sync whose
-slot has answered after its own request's loads started. Among eligible ports the
+to be a master port of its domain, no mark of having left that role (see
+Replacement and withdrawal) and room for its Follow_Up (see Follow_Up room).
+It is skipped while a Sync request of its domain is held on ``sync_tx``. The
+one exception is a one-step Sync whose slot has answered after its own
+request's loads started. Among eligible ports the
 scheduler picks by round robin, one pick a cycle, while the builder can take a
 job. Within a port the flags are served in this order:
 
@@ -935,14 +933,76 @@ Follow_Up guard
 A matched report of a Sync with ``two_step`` set records the Sync's
 sequenceId and the port's epoch as the guard of that port and domain, and the
 guard it replaces is kept as the previous guard. The guard thus names the last
-two Syncs of the port and domain that left two-step, because ``wc_sync`` may
-still relay the Follow_Up of the one before the last. When a Follow_Up is
-built, its body ``sequence_id`` must equal one of the two guards, taken in the
-same epoch. Otherwise the Follow_Up is refused: its slot and record are freed,
-nothing is sent, a discard with reason ``RSN_NO_RECORD`` and messageType
-Follow_Up is counted and ``irq_set[IRQ_FUP_REFUSED]`` is raised. The guard is
+two Syncs of the port and domain that left two-step, because a port may still
+be owed the Follow_Up of the one before the last. The Follow_Up room below
+keeps the Sync of every Follow_Up that ``wc_sync`` requests among those two
+until the Follow_Up is built. When a Follow_Up is built, its body
+``sequence_id`` must equal one of the two guards, taken in the same epoch.
+Otherwise the Follow_Up is refused: its slot and record are freed, nothing is
+sent, a discard with reason ``RSN_NO_RECORD`` and messageType Follow_Up is
+counted and ``irq_set[IRQ_FUP_REFUSED]`` is raised. The guard is
 checked when the Follow_Up is built, so a Follow_Up whose Sync was reported
 later than the request, but before the build, is still sent.
+
+Follow_Up room
+~~~~~~~~~~~~~~
+
+A port and domain has two places for Follow_Ups, and its guard names two
+Syncs. A Sync flag of port ``p`` and domain ``d`` is therefore picked only
+while every Follow_Up that ``(p, d)`` may owe after it fits the two places and
+will still be named by the guard when it is built. Two counts decide this.
+
+The Follow_Ups still to come for ``(p, d)`` are the sum of:
+
+- ``fup_owed[p][d]`` from ``wc_sync``, which counts its busy port and record
+  jobs of ``(p, d)`` and a relay record of ``(p, d)`` that is stamped,
+  saturating at 2 (sync relay specification, Follow_Ups owed),
+- one if a Follow_Up of ``(p, d)`` is pending or being built,
+- one if a Follow_Up of ``(p, d)`` waits in the second place.
+
+``fup_unbuilt[p][d]`` counts the two-step Sync reports of ``(p, d)`` (the
+guard writes of ``wc_msg_records``) since the Sync of the last Follow_Up
+built, saturating at 2. When the builder reads the guard of a Follow_Up, a
+match with the latest entry sets the count to 0 and a match with the previous
+entry sets it to 1. A refused Follow_Up leaves it unchanged. The guard is read
+under the RAM hold, so no report is written in the same cycle. The count is
+cleared while the port is down.
+
+``(p, d)`` has room when no Follow_Up is to come, or when one is to come and
+``fup_unbuilt[p][d]`` is at most 1. The room is kept in the flop
+``sync_room[p][d]``, written every cycle from these counts and cleared while
+the port's Sync record of the domain is not free. We clear it because
+``wc_sync`` starts the job of a Sync report in the cycle the record frees,
+and that job shows in ``fup_owed`` a cycle later.
+
+With room, the picked Sync adds at most a second Follow_Up, so both fit the
+two places. The Follow_Up still to come, if any, belongs to a Sync reported
+after the Sync of the last Follow_Up built, and there is at most one such
+Sync, so once the picked Sync is reported the guard names both. Every
+Follow_Up request of ``wc_sync`` thus finds a free place. This needs the
+Follow_Ups of a port and domain to be requested in the order of their Syncs,
+which ``wc_sync`` keeps by counting a job of an old relay as two (sync relay
+specification, Follow_Ups owed). Two assertions of ``wc_gptp`` check the
+outcome: ``a_no_fup_hand_back`` that no request is handed back, and
+``a_fup_latest_last`` that once the Follow_Up of the last two-step Sync
+reported is built, no Follow_Up of that port and domain is owed or queued.
+
+A Sync without room stays a pending flag, and a newer Sync request replaces
+it as usual (``RSN_REPLACED``). Only the Syncs of that port and domain wait.
+For example, port 9's MAC holds the completion of the Follow_Up of Sync A of
+domain 0, while it still takes frames. Sync B leaves, and its Follow_Up waits
+as the pending one because A's Follow_Up record is still taken. Sync C still
+has room (one Follow_Up to come, and only B reported after A), so it leaves
+and its Follow_Up takes the second place. Sync D then finds two Follow_Ups to
+come and waits as a flag, and Sync E replaces it. When A's completion comes,
+B's Follow_Up is built and matches the previous guard entry, which leaves one
+Follow_Up (C's) to come and ``fup_unbuilt`` at 1, so E leaves. Port 9 sends Syncs A, B, C and E, each with its own Follow_Up, and D
+is counted as replaced. The other ports and domains are not held meanwhile.
+
+A Sync whose Follow_Up ``wc_sync`` drops, because its relay ended, stays in
+``fup_unbuilt`` until the next Follow_Up of its port and domain is built, and
+stops mattering once no Follow_Up is to come, so it never holds the port's
+Syncs for good.
 
 Link down and port reset
 ------------------------

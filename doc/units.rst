@@ -145,6 +145,7 @@ arithmetic section of the specification.
    tx_valid, tx (wc_tx_req_t), tx_ready
    tx_retry                                                              Follow_Up handed back
    tx_replace_valid, tx_replace_ports [NP]                               from wc_msg, pending Syncs a request replaces or withdraws
+   fup_owed [NP][ND][1:0]                                                to wc_msg, Follow_Ups still owed per port and domain, up to 2
    rpt_valid, rpt (wc_tx_rpt_t), rpt_ready
    alu_req_valid, alu_req, alu_req_ready, alu_rsp_valid, alu_rsp       relay channel
    os_alu_req_valid, os_alu_req, os_alu_req_ready, os_alu_rsp_valid, os_alu_rsp    one-step channel
@@ -165,6 +166,7 @@ arithmetic section of the specification.
    sync_tx_valid, sync_tx, sync_tx_ready           requests from wc_sync
    sync_tx_retry                                   Follow_Up handed back
    sync_replace_valid, sync_replace_ports [NP]     to wc_sync, pending Syncs a request replaces or withdraws
+   fup_owed [NP][ND][1:0]                          from wc_sync, Follow_Ups still owed per port and domain
    pdelay_tx_valid, pdelay_tx, pdelay_tx_ready     requests from wc_pdelay
    bmca_tx_valid, bmca_tx, bmca_tx_ready           requests from wc_bmca
    bmca_tx_retry, bmca_tx_room [NP]                request handed back, ports with room

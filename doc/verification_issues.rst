@@ -73,18 +73,6 @@ Open items that are not test failures
   was left out, and the simulation assertion in ``wc_sync_jobs`` checks it.
   The guard proof (``msg_guard``) takes the guard word as free input, so the
   move of the current entry to the previous one is not proved.
-- A handed-back Follow_Up keeps its job slot while it waits. A hand-back
-  now needs two Follow_Ups of the port and domain already queued in
-  ``wc_msg``, which a stalled MAC alone does not give, but if handed-back
-  jobs of three domains of one port filled the three slots, the relay of
-  every port would wait until that port takes frames again. While several
-  handed-back jobs of different relays wait, the loader reloads their banks
-  in turn for as long as the stall lasts. Found by reading, not tested.
-- The Follow_Up guard of ``wc_msg`` names the last two Syncs of a port and
-  domain that left two-step. A Follow_Up of an older relay built after two
-  later two-step Syncs of its port have been reported would be refused and
-  counted. No test reaches it, and by reading it needs a port whose
-  completions come out of order. Found by reading.
 - A one-step Sync request leaves the pending two-step Syncs outside its mask,
   which are then built with its ``ref_id``. Such a Sync is no longer matched
   by ``wc_sync``'s check of the replaced Syncs against the domain's last
@@ -94,15 +82,17 @@ Open items that are not test failures
   rules out. Found by reading, not tested.
 - ``wc_msg_pending``'s Follow_Up queue and its TLV words are checked by
   simulation (``msg_fup_queue``, ``msg_fup_tlv``) and assertions only, not
-  by a proof. No test makes the older Follow_Up leave between the TLV write
-  and the body write of a take.
-- The four system tests of Follow_Ups held in a MAC take many times their
+  by a proof. So is the Follow_Up room, by its unit and system tests and the
+  assertions ``a_no_fup_hand_back`` and ``a_fup_latest_last``. No test makes
+  the older Follow_Up leave between the TLV write and the body write of a
+  take.
+- The system tests of Follow_Ups held in a MAC take many times their
   simulator CPU under Verilator and run in the simulator only, so their
   lines do not count for coverage.
-- ``sys_fup_stall`` reaches its case (a Follow_Up handed back, or queued,
-  behind port 8's stall) in three to five of its six rounds, depending on
-  the seed, because the window for the Pdelay_Resp that fills port 8's slot
-  is 40 to 60 ns wide. Rounds that miss it are not counted as passes.
+- ``sys_fup_stall`` reaches its case (a Follow_Up queued behind port 8's
+  stall) in three to five of its six rounds, depending on the seed, because
+  the window for the Pdelay_Resp that fills port 8's slot is 40 to 60 ns
+  wide. Rounds that miss it are not counted as passes.
 - ``sys_relay_stress`` judges a round by what was received when the slave
   port's receive FIFO overflows (receive specification, Drain). On a draft of
   the test, before the Follow_Up hand-back, one round overflowed behind two
@@ -169,10 +159,10 @@ Open items that are not test failures
   flops (a valid bit, a four-bit bank and a 16-bit upstream sequenceId, 840
   flip-flops in the product build), the Follow_Up information TLV fields in
   its loaded context (144) and the transmit turn, and ``wc_msg`` the leave
-  mark and the second Follow_Up place of each port and domain. Neither has
-  been restructured to its allocation. ``make synth`` counts 2,276 in
-  ``wc_sync`` and 2,192 in ``wc_msg``, and 23,769 in the whole design, under
-  the limit of 25,000.
+  mark, the second Follow_Up place and the Follow_Up room of each port and
+  domain. Neither has been restructured to its allocation. The whole design
+  stays under the limit of 25,000 (counts of ``make synth`` in the README's
+  measured results).
 - The receive dispatch may withdraw an offer and make it again later. Two
   effects of that are specified and not tested. A one-step Sync is queued
   for relay at its first look, before it is taken, so if its port goes down

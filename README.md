@@ -164,20 +164,13 @@ detailed in `doc/verification_issues.rst`:
   on a machine with two cores it would run for over two hours.
 - A one-step Sync picked on a master port whose record `wc_sync` then drops,
   and which falls back in the shim, gets no Follow_Up. Found by reading.
-- A handed-back Follow_Up keeps its job slot while it waits. Handed-back jobs
-  of three domains of one stalled port would fill the three slots and hold
-  the relay of every port until that port takes frames. A hand-back now needs
-  two Follow_Ups of the port and domain already queued. Found by reading.
-- The Follow_Up guard names the last two two-step Syncs of a port and
-  domain, so an older relay's Follow_Up built after two later reports of its
-  port would be refused. Found by reading, not reached by a test.
 - The Sync pairing proof leaves out origination, one-step, the Follow_Up
   hand-back and the replacement of pending Syncs in `wc_msg`, and has no
   property that every two-step Sync gets its Follow_Up. The Follow_Up queue
-  of `wc_msg` is checked by simulation only.
-- `wc_sync` has 2,276 flip-flops against its allocation of 1,200 (the
-  old-relay entries of every port and domain take 840), and `wc_msg` 2,192
-  against 2,000.
+  and Follow_Up room of `wc_msg` are checked by simulation only.
+- `wc_sync` and `wc_msg` are over their flip-flop allocations of 1,200 and
+  2,000 (counts under Measured results). The old-relay entries of every port
+  and domain take 840 of those of `wc_sync`.
 - `wc_sync` takes a Follow_Up only when the context port is granted, so a
   steady stream of frames for the other consumers could keep it from being
   taken. Not seen, not bounded.
@@ -202,5 +195,3 @@ detailed in `doc/verification_issues.rst`:
   of its lowest eligible port.
 - Two formal properties are bounded (slot fallback at depth 37,
   `p_rx_taken_offered` at depth 24).
-- `wc_msg` and `wc_sync` exceed their flip-flop allocations by 69 and 4 with
-  kept module ports.
