@@ -35,6 +35,33 @@ module sys_axis_sink #(
   logic [7:0] frame_tag;
   logic [7:0] pending_tags[$];
 
+  // Completion timing that a test may change through a hierarchical reference. With spread set,
+  // each completion is given 2 to 20 cycles after its tlast, in frame order. An armed hold keeps
+  // back the completion of the next frame with its kind and domain until it is released.
+  bit spread = 1'b0;
+  bit hold_armed[8][4];
+  bit held[8][4];
+  logic [7:0] held_tag[8][4];
+  logic [15:0] held_sequence[8][4];
+  realtime held_time[8][4];
+  logic [7:0] timed_tags[$];
+  longint timed_due[$];
+  logic [7:0] released_tags[$];
+  longint cycle = 0;
+  longint last_due = 0;
+  longint due;
+
+  function automatic void hold_next(input int kind, input int domain);
+    hold_armed[kind][domain] = 1'b1;
+  endfunction
+
+  function automatic void release_held(input int kind, input int domain);
+    hold_armed[kind][domain] = 1'b0;
+    if (!held[kind][domain]) return;
+    held[kind][domain] = 1'b0;
+    released_tags.push_back(held_tag[kind][domain]);
+  endfunction
+
   // Stability of an offered beat
   logic stalled;
   logic [63:0] held_data;
@@ -58,9 +85,15 @@ module sys_axis_sink #(
     tready <= !hold && ($urandom_range(99, 0) < ready_pct);
   end
 
+  always @(posedge clk) cycle <= cycle + 1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_tags.delete();
+      timed_tags.delete();
+      timed_due.delete();
+      released_tags.delete();
+      foreach (held[k, d]) held[k][d] = 1'b0;
       stalled  <= 1'b0;
       in_frame = 1'b0;
       count = 0;
@@ -96,14 +129,32 @@ module sys_axis_sink #(
           tag = frame_tag;
           count = 0;
           beat_count = 0;
-          if (send_cpl) pending_tags.push_back(frame_tag);
+          if (send_cpl) begin
+            if (hold_armed[frame_tag[7:5]][frame_tag[4:3]]) begin
+              hold_armed[frame_tag[7:5]][frame_tag[4:3]] = 1'b0;
+              held[frame_tag[7:5]][frame_tag[4:3]] = 1'b1;
+              held_tag[frame_tag[7:5]][frame_tag[4:3]] = frame_tag;
+              held_sequence[frame_tag[7:5]][frame_tag[4:3]] = {bytes[44], bytes[45]};
+              held_time[frame_tag[7:5]][frame_tag[4:3]] = $realtime;
+            end else if (spread) begin
+              // The core samples a completion one cycle after it is raised here
+              due = cycle + longint'($urandom_range(19, 1));
+              if (due <= last_due) due = last_due + 1;
+              last_due = due;
+              timed_tags.push_back(frame_tag);
+              timed_due.push_back(due);
+            end else begin
+              pending_tags.push_back(frame_tag);
+            end
+          end
           frames = frames + 1;
         end
       end
     end
   end
 
-  // Completions a few cycles after tlast, one at a time
+  // Completions a few cycles after tlast, one at a time. Released and spread completions go
+  // first, each in its own cycle.
   initial begin
     cpl_valid = 1'b0;
     cpl_tag = '0;
@@ -112,7 +163,16 @@ module sys_axis_sink #(
       @(posedge clk);
       cpl_valid <= 1'b0;
       cpl_dropped <= 1'b0;
-      if (pending_tags.size() != 0 && rst_n) begin
+      if (released_tags.size() != 0 && rst_n) begin
+        cpl_valid   <= 1'b1;
+        cpl_tag     <= released_tags.pop_front();
+        cpl_dropped <= drop;
+      end else if (timed_tags.size() != 0 && timed_due[0] <= cycle && rst_n) begin
+        void'(timed_due.pop_front());
+        cpl_valid   <= 1'b1;
+        cpl_tag     <= timed_tags.pop_front();
+        cpl_dropped <= drop;
+      end else if (pending_tags.size() != 0 && rst_n) begin
         repeat ($urandom_range(6, 1)) @(posedge clk);
         // A core reset in the wait empties the queue
         if (pending_tags.size() != 0) begin

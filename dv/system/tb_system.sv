@@ -646,6 +646,7 @@ module tb_system;
   `include "sys_tests_stress_relay.svh"
   `include "sys_tests_stress_onestep.svh"
   `include "sys_tests_followup.svh"
+  `include "sys_tests_late_cpl.svh"
 
   initial begin
     string test;
@@ -802,6 +803,18 @@ module tb_system;
       "relay_tlv":
       fork
         test_relay_tlv();
+      join
+      "late_cpl_fup":
+      fork
+        test_late_cpl_fup();
+      join
+      "late_cpl_domains":
+      fork
+        test_late_cpl_domains();
+      join
+      "late_cpl_random":
+      fork
+        test_late_cpl_random();
       join
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
