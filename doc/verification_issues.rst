@@ -89,10 +89,12 @@ Open items that are not test failures
 - The system tests of Follow_Ups held in a MAC take many times their
   simulator CPU under Verilator and run in the simulator only, so their
   lines do not count for coverage.
-- ``sys_fup_stall`` reaches its case (a Follow_Up queued behind port 8's
-  stall) in three to five of its six rounds, depending on the seed, because
-  the window for the Pdelay_Resp that fills port 8's slot is 40 to 60 ns
-  wide. Rounds that miss it are not counted as passes.
+- ``sys_fup_stall`` reached its case (B's Follow_Up owed behind port 8's
+  taken slots while C pairs) in all six rounds on seeds 1, 2 and 3. The
+  Follow_Up room sends A's Follow_Up ahead of B, so at most one Follow_Up of
+  domain 0 waits for port 8 during the stall and the second Follow_Up place
+  is not reached there. ``msg_fup_queue`` covers that place. Rounds that miss
+  the case are not counted as passes.
 - ``sys_relay_stress`` judges a round by what was received when the slave
   port's receive FIFO overflows (receive specification, Drain). On a draft of
   the test, before the Follow_Up hand-back, one round overflowed behind two

@@ -315,19 +315,25 @@ Tests
        neighbors signaling gPTP-capable in domains 1 and 2, and the Follow_Up
        timeout at -11 (``TIMEOUTS[23:16]``). Port 8's MAC holds its frames
        while two Syncs of each domain pair, then sends, and its ``tready``
-       falls after the second Sync of domain 0 (B) with two frames other than
-       Follow_Ups in its slots, so A's Follow_Up waits as a flag and B's is
-       handed back for the whole stall.
-       Sync C of domain 0 and Syncs of domains 1 and 2 arrive during the
-       stall. Ports 1 to 7 and 9 must send every Follow_Up within 5 us of the
+       falls after the second Sync of domain 0 (B). The second Sync of each
+       domain waits for the Follow_Up room until the first one's Follow_Up
+       is requested, so A's Follow_Up leaves ahead of B. During the stall
+       the slots hold the Follow_Up of domain 1 and the second Sync of
+       domain 1 or a Pdelay_Resp, B's Follow_Up and that of domain 2 wait as
+       flags, Sync C of domain 0 pairs and waits for a slot, and the second
+       Sync of domain 2 is replaced by a newer one.
+       Ports 1 to 7 and 9 must send every Follow_Up within 5 us of the
        upstream one, and port 8 each of its own after the stall, all with
        the origin, correction and TLV fields of their upstream Syncs. Five
-       rounds stall for 30 us with a Pdelay_Resp placed in port 8's other
-       slot at several offsets, and a last round stalls for 1.5 Follow_Up
-       timeouts. The test fails unless that round and one short round
-       reached the case
+       rounds stall for 30 us with the Pdelay_Resp due 60 ns before to 60 ns
+       after B's ``tlast``, and a last round stalls for 1.5 Follow_Up
+       timeouts. A round reaches the case when B's Follow_Up is owed as
+       ``tready`` falls, a frame waits on the stream, C pairs during the
+       stall after B has left the line, and neither of the first two frames
+       after the stall is a Sync or Follow_Up of domain 0. The test fails
+       unless the long round and one short round reached it
      - Sync relay: Meeting requests, Transmit side: Replacement and
-       withdrawal, Interface: Requests that meet
+       withdrawal, Follow_Up room, Interface: Requests that meet
    * - ``sys_relay_late``, ``sys_relay_late_replace``
      - Domain 0, two-step, port 9's MAC holding its frames from Sync A until
        0.5 to 2.5 us after the Follow_Up of Sync C, with Sync B between them

@@ -203,6 +203,19 @@ function automatic int fup_wire_count(input int m, input logic [3:0] msg_type, i
   return count;
 endfunction
 
+// Wire log index of the n-th frame of port m with the given kind and domain index, or -1
+function automatic int fup_wire_index(input int m, input logic [3:0] msg_type, input int d,
+                                      input int n);
+  int index = -1;
+  int count = 0;
+  foreach (fup_wire[m][i])
+    if (fup_wire[m][i].msg_type == msg_type && fup_wire[m][i].domain == fup_number(d)) begin
+      if (count == n && index < 0) index = i;
+      count++;
+    end
+  return index;
+endfunction
+
 function automatic bit fup_port_settled(input int m);
   int syncs = 0;
   int follow_ups = 0;
@@ -470,11 +483,14 @@ task automatic fup_end();
 endtask
 
 // Stall trap: port 8's tready falls after the tlast of the first domain-0 Sync it takes once
-// armed. Every tlast of the port is logged with its tag.
+// armed. Every tlast of the port is logged with its tag, and so is the first frame offered while
+// tready is low.
 bit fup_trap_armed = 1'b0;
 realtime fup_trap_time;
 realtime fup_tlast_time[$];
 logic [7:0] fup_tlast_tag[$];
+bit fup_offered = 1'b0;
+logic [7:0] fup_offered_tag;
 
 always @(posedge clk) begin
   if (m_axis_tvalid[FUP_STALLED] && m_axis_tready[FUP_STALLED] && m_axis_tlast[FUP_STALLED]) begin
@@ -488,6 +504,11 @@ always @(posedge clk) begin
     fup_trap_armed = 1'b0;
     fup_trap_time = $realtime;
   end
+  if (sink_hold[FUP_STALLED] && m_axis_tvalid[FUP_STALLED] && !m_axis_tready[FUP_STALLED] &&
+      !fup_offered) begin
+    fup_offered = 1'b1;
+    fup_offered_tag = m_axis_tuser[FUP_STALLED];
+  end
 end
 
 // Stream frames of port m from index from on with the given kind and domain index
@@ -497,6 +518,10 @@ function automatic int fup_stream_count(input int m, input int from, input logic
   for (int i = from; i < sink_frames[m] && i < 512; i++)
     if (log_type[m][i] == msg_type && int'(log_tag[m][i][4:3]) == d) count++;
   return count;
+endfunction
+
+function automatic bit fup_domain0_relay(input logic [7:0] tag);
+  return (tag[7:5] == 3'(TXK_SYNC) || tag[7:5] == 3'(TXK_FOLLOW_UP)) && tag[4:3] == 2'd0;
 endfunction
 
 // Pdelay_Req from the neighbor of port 8
@@ -526,17 +551,21 @@ task automatic fup_resp_latency(input logic [15:0] seq, output real latency);
   #3000;
 endtask
 
-// The slots of port 8 must hold two frames that are not Follow_Ups when its tready falls, while A's
-// Follow_Up is requested. B is picked as A's report frees its record, and the Sync of domain 1 as
-// the report of the one before it returns about 80 ns later. The Sync of domain 2 would be eligible
-// only after A's Follow_Up is requested, so a Pdelay_Resp fills the other slot: its Pdelay_Req is
-// timed so that the response would leave a set time after B's tlast on an idle port. The time
-// from the release of the MAC to B's tlast was measured with this testbench's MAC and XGMII source.
-localparam real FUP_RELEASE_TO_B_TLAST = 111.0;
-localparam real FUP_FILL_AFTER_B = 40.0;
+// Port 8's frames after the release. The relays of A and of the first Syncs of domains 1 and 2
+// are old once the second Syncs pair, so their jobs count two Follow_Ups owed and the second Sync
+// of each domain waits until the first one's Follow_Up is requested. A's Follow_Up, first in the
+// port's order, leaves ahead of B. When tready falls after B's tlast, the Follow_Up of domain 1
+// and the second Sync of domain 1 (or a Pdelay_Resp) hold the slots. B's Follow_Up and that of
+// domain 2 then wait as flags, C's Sync has room for its Follow_Up but no slot, and the second
+// Sync of domain 2 is replaced by the one of the stall. The Pdelay_Req is timed so that
+// its response would leave fill ns after B's tlast on an idle port, which puts the response in a
+// slot in some rounds. The time from the release of the MAC to B's tlast was measured with this
+// testbench's MAC and XGMII source.
+localparam real FUP_RELEASE_TO_B_TLAST = 265.0;
+localparam real FUP_FILL_AFTER_B = 0.0;
 localparam real FUP_REQ_START_NS = 13.0;
 
-// One round of a stall of port 8's MAC with a Follow_Up handed back, in which the other ports and
+// One round of a stall of port 8's MAC with B's Follow_Up owed, in which the other ports and
 // domains must go on. The Pdelay_Resp is placed fill ns after B's tlast, and the round tells
 // whether the case was reached.
 task automatic fup_stall_round(input int round, input real resp_latency, input real fill,
@@ -553,6 +582,7 @@ task automatic fup_stall_round(input int round, input real resp_latency, input r
   int tlasts_at_release;
   int stream_from;
   int held[$];
+  int owed;
   real lead;
   realtime stall_end;
   realtime waited;
@@ -604,6 +634,7 @@ task automatic fup_stall_round(input int round, input real resp_latency, input r
   wait (rx_served[FUP_STALLED] == rx_request[FUP_STALLED]);
   lead = FUP_RELEASE_TO_B_TLAST + fill - resp_latency;
   tlasts_at_release = fup_tlast_tag.size();
+  fup_offered = 1'b0;
   fup_trap_armed = 1'b1;
   if (lead >= FUP_REQ_START_NS) begin
     mac_hold[FUP_STALLED] = 1'b0;
@@ -627,6 +658,8 @@ task automatic fup_stall_round(input int round, input real resp_latency, input r
   fup_trap_armed = 1'b0;
   wait_cycles(4);
   frames_at_stall = sink_frames[FUP_STALLED];
+  owed = fup_stream_count(FUP_STALLED, stream_from, MSG_SYNC, 0) -
+      fup_stream_count(FUP_STALLED, stream_from, MSG_FOLLOW_UP, 0);
   fup_signal_quiet[FUP_STALLED] = 1'b0;
 
   // B on the line, then Sync C about 4 us later and its Follow_Up 2 to 4 us after it
@@ -661,15 +694,23 @@ task automatic fup_stall_round(input int round, input real resp_latency, input r
   sink_hold[FUP_STALLED] = 1'b0;
   fup_wait_settled(FUP_MASTERS, 40000.0);
 
-  // The case: the two slots held no Follow_Up, so A's Follow_Up waited as a flag
+  // The case: B's Follow_Up was owed when tready fell, a frame waited on the stream, and C paired
+  // after B had left the line and before the stall ended. Neither of the first two frames after
+  // the stall may be a Sync or Follow_Up of domain 0. B's Follow_Up comes first in the port's
+  // order, so it would have taken any slot that freed after its request, and C's Sync had room.
   for (int i = tlasts_at_release; i < fup_tlast_tag.size(); i++)
     if (fup_tlast_time[i] > fup_trap_time + 10.0 && held.size() < 2) held.push_back(i);
-  reached = held.size() == 2 && fup_tlast_tag[held[0]][7:5] != 3'(TXK_FOLLOW_UP) &&
-      fup_tlast_tag[held[1]][7:5] != 3'(TXK_FOLLOW_UP);
-  $display("fup_stall: round %0d, stall %.0f ns, Pdelay_Req SFD %.0f ns after the release, B's tlast %.0f ns after it, slots held tags %h and %h, case %s",
-           round, stall_ns, request_sfd - release_time, fup_trap_time - release_time,
+  reached = owed > 0 && fup_offered && held.size() == 2 &&
+      fup_tlast_tag[held[0]] == fup_offered_tag &&
+      !fup_domain0_relay(fup_tlast_tag[held[0]]) && !fup_domain0_relay(fup_tlast_tag[held[1]]) &&
+      fup_wire_count(FUP_STALLED, MSG_SYNC, 0) >= 2 &&
+      fup_wire[FUP_STALLED][fup_wire_index(FUP_STALLED, MSG_SYNC, 0, 1)].sfd < fup_up_sfd[sync_c] &&
+      fup_up_fup_sfd[sync_c] < stall_end;
+  $display("fup_stall: round %0d, stall %.0f ns, Pdelay_Req SFD %.0f ns after the release, B's tlast %.0f ns after it, %0d domain-0 Follow_Up owed, slots held tags %h and %h, C paired %.0f ns into the stall, case %s",
+           round, stall_ns, request_sfd - release_time, fup_trap_time - release_time, owed,
            held.size() > 0 ? fup_tlast_tag[held[0]] : 8'hXX,
-           held.size() > 1 ? fup_tlast_tag[held[1]] : 8'hXX, reached ? "reached" : "not reached");
+           held.size() > 1 ? fup_tlast_tag[held[1]] : 8'hXX, fup_up_fup_sfd[sync_c] - fup_trap_time,
+           reached ? "reached" : "not reached");
 
   // Port 8's relays that never left must each be counted as replaced
   foreach (sync_expected[p]) sync_expected[p] = 0;
@@ -683,13 +724,13 @@ task automatic fup_stall_round(input int round, input real resp_latency, input r
   #5000;
 endtask
 
-// Sweep rounds with a stall shorter than the Follow_Up timeout place the Pdelay_Req at several
-// points of the window, and a last round stalls for 1.5 Follow_Up timeouts at the middle of the
-// points that reached the case
+// Sweep rounds with a stall shorter than the Follow_Up timeout place the Pdelay_Resp from before
+// B's tlast to after the slots have filled, and a last round stalls for 1.5 Follow_Up timeouts at
+// the middle of the points that reached the case
 localparam real FUP_SHORT_STALL_NS = 30000.0;
 
 task automatic test_fup_stall();
-  real fills[] = '{0.0, 20.0, 40.0, 60.0, 80.0};
+  real fills[] = '{-60.0, -30.0, 0.0, 30.0, 60.0};
   real resp_latency;
   real sample;
   real fill_sum;
