@@ -6,7 +6,7 @@ SDC ?= syn/wc_gptp.sdc
 
 include tools/flow.mk
 
-.PHONY: all lint test test-top test-long test-net test-net-short test-time elab synth pnr gate-chain coverage coverage-runs coverage-report formal mutants clean
+.PHONY: all lint test test-top test-long test-suites test-stress test-net test-net-short test-time elab synth pnr gate-chain coverage coverage-runs coverage-report formal formal-long mutants clean
 
 all: lint test elab
 
@@ -20,14 +20,14 @@ lint:
 	  while read -r list top; do slang -q --timescale 1ns/1ns -f $$list --top $$top || exit 1; done
 
 # Simulator runs that also count the test plan's cover points for make coverage
-COVER_POINT_RUNS = chain_suite onestep_suite
+COVER_POINT_RUNS = chain_suite_short onestep_suite_short
 
 test:
 	BUILD_DIR=$(BUILD) COVER_POINT_RUNS="$(COVER_POINT_RUNS)" dv/run_tests.sh
 
-# CI's simulator runs: the chain and network lists, and the tests of the coverage lists that
-# Verilator does not check in full. The other tests of those lists run in CI only under
-# Verilator, in make coverage.
+# CI's simulator runs: the short chain suites, the network list, and the tests of the
+# coverage lists that Verilator does not check in full. The other tests of those lists run in
+# CI only under Verilator, in make coverage.
 # The servo runs take over 4.5 CPU minutes each under Verilator, and the bmca testbench's
 # one large task function was not seen to finish compiling there in 14 CPU minutes, so those
 # two lists run in the simulator only, and coverage counts wc_servo and wc_bmca from the
@@ -46,16 +46,35 @@ COVERAGE_LISTS = $(filter-out $(SIMULATOR_ONLY_LISTS),$(wildcard dv/unit/*/tests
 # wc_tio_seq branch and six wc_alu points that no first seed of the list reaches.
 FIRST_SEED_LISTS = dv/unit/tio/tests.list dv/system/tests.list
 ALL_SEED_TESTS = tio_backpressure
-SEED_SPLIT = FIRST_SEED_LISTS="$(FIRST_SEED_LISTS)" ALL_SEED_TESTS="$(ALL_SEED_TESTS)"
+# Tests that reach no line, branch or cover-point bin under Verilator that the other runs of
+# make coverage miss. They cost up to twelve times as much CPU under Verilator as in the
+# simulator, so they run in the simulator alone, every seed. The alu, lclk and main csr
+# builds and those of the pdelay dispatch, guard and slots testbenches are then not made. A
+# test that comes to reach a point no other run reaches must leave this list.
+SIMULATOR_TESTS = sys_regs sys_axil sys_lclk sys_counters sys_reset_core sys_link sys_relay_next \
+  sys_relay_timeout sys_gm_change sys_fallback_clear sys_trigger_write \
+  msg_timers msg_timer_grid tio_basic tio_step tio_overload alu_burst alu_corners alu_random \
+  alu_reset csr_axil csr_counters csr_fallback_clear csr_irq csr_latency_hold csr_regs csr_reset \
+  pdelay_dispatch_burst pdelay_dispatch_wire lclk_basic formal_msg_guard formal_slots
+SEED_SPLIT = FIRST_SEED_LISTS="$(FIRST_SEED_LISTS)" ALL_SEED_TESTS="$(ALL_SEED_TESTS)" \
+  SIMULATOR_TESTS="$(SIMULATOR_TESTS)"
 test-top:
 	mkdir -p $(BUILD)/test
 	$(SEED_SPLIT) python3 dv/coverage/simulator_runs.py $(BUILD)/test/simulator_runs.list $(COVERAGE_LISTS)
 	BUILD_DIR=$(BUILD) COVER_POINT_RUNS="$(COVER_POINT_RUNS)" \
 	  TEST_LIST="dv/net/tests.list dv/top/tests.list $(SIMULATOR_ONLY_LISTS) $(BUILD)/test/simulator_runs.list" dv/run_tests.sh
 
-# Long forms of the chain tests, and the single runs of the tests that chain_suite holds as cases
+# Long forms of the chain tests, both chain suites with every case, and single runs of the cases
 test-long:
 	BUILD_DIR=$(BUILD)/long TEST_LIST=dv/top/tests_long.list dv/run_tests.sh
+
+# Both chain suites with every case, of which CI runs the short forms. Outside CI.
+test-suites:
+	BUILD_DIR=$(BUILD)/suites TEST_LIST=dv/top/tests_long.list TESTS="chain_suite onestep_suite" dv/run_tests.sh
+
+# Seeds 2 and 3 of the randomized system tests, of which CI runs seed 1. Outside CI.
+test-stress:
+	BUILD_DIR=$(BUILD)/stress TEST_LIST=dv/system/tests_stress_long.list dv/run_tests.sh
 
 # Long forms of the network tests
 test-net:
@@ -115,8 +134,14 @@ coverage-runs:
 coverage-report:
 	$(COVERAGE_ENV) dv/coverage/run_coverage.sh report
 
+# Every proof, and every fault against its proof and its simulation, but for the proofs of
+# the Sync pairing faults and of each pairing property alone, which make formal-long runs
+# outside CI
 formal:
 	BUILD_DIR=$(BUILD) dv/formal/run_formal.py
+
+formal-long:
+	BUILD_DIR=$(BUILD) dv/formal/run_formal.py long
 
 mutants:
 	python3 dv/mutants/mutants.py run --record

@@ -209,7 +209,7 @@ pairs an exchange with the two before its predecessor, because the design
 compares with the last exchange it found valid and an exchange it lost can look
 valid from the pins. A bias of 1.2 ns moved into the model makes ``fup_corner``
 fail on most relayed Follow_Ups, which shows that the check bites at that
-level. The widest range in ``onestep_suite`` (``make test-top``) is 8.9 ns,
+level. The widest range in ``onestep_suite`` (``make test-suites``) is 8.9 ns,
 and most are far narrower. It also measures the time error of every hop, as described above.
 
 Frame checks
@@ -241,30 +241,42 @@ Cable delays are drawn from 5 to 500 ns with up to 4 ns of asymmetry, and both
 LocalClocks are loaded a few milliseconds before a second boundary. Relays are
 checked from the moment the model has two timestamps of every port direction.
 
-Each chain test has a short form and a long form. ``make test`` and CI run
-the short forms as cases of two suites, which bring the chain up once and then
-run their cases in turn, each with its own verdict: ``chain_suite`` for the
-two-step tests and ``onestep_suite`` for the one-step tests, beside
-``e2e_randinit`` and ``bfm_selftest``. ``axis_cut``, ``rollover``,
-``domain0_off`` and ``pdelay_interval`` need a bring-up of their own, and
-with them CI measured 11,839 CPU seconds against its budget of 10,000, so they
-run in ``make test-long`` with the single short runs of the suite cases and
-the long forms (``dv/top/tests_long.list``, plusarg ``+long``).
-``chain_suite`` takes 30 minutes and sets the end of CI. Split into two
-processes with a bring-up each (the cases that need every port, then
-``link_down``, the four port resets and ``reset_core``), both halves passed
-every case, with 1,491 and 1,457 CPU seconds on a machine at a load of about
-40, so each would take about 16 minutes in CI. The split was not kept. The
-second bring-up costs about 130 CPU seconds (133 measured alone, 190 on the
-loaded machine), which CI's budget has little room for, and the reset half
-sampled no cover point of a reset in mid-frame, so the coverage verdict could
-lose a bin that only the suite's own timing reached. ``axis_cut``
-also failed once as a case of ``chain_suite`` (see the README's known
-issues). Both forms
-make the same checks. The long form sends two to three
-times as many Syncs (every test's count is given as short and long in
-``tb_wc_chain``) and runs ``e2e`` on three seeds, so it measures the relay
-invariant, latency and hop error over more samples. A few tests save
+Each chain test has a short form and a long form. The short forms run as
+cases of two suites, which bring the chain up once and then run their cases in
+turn, each with its own verdict: ``chain_suite`` for the two-step tests and
+``onestep_suite`` for the one-step tests. ``make test-suites`` runs both
+suites with every case. They took about 4,400 of CI's 10,000 CPU seconds, so
+``make test`` and CI run a part of each, ``chain_suite_short`` and
+``onestep_suite_short`` (``dv/top/tests.list``), beside ``bfm_selftest``.
+The short forms keep the cases that measure the relay latency (``latency``,
+``onestep_latency``), the correction across a second rollover
+(``onestep_rollover``) and the hop error under background traffic (``e2e``),
+with ``onestep_relay`` and two corner cases of the requirements, a one-step
+Sync behind a maximum-size frame and a grandmaster change with a Sync in the
+shim. The system list, which runs the whole design in CI, reaches every
+cover-point bin without the suites, and it tests two responders, Follow_Ups
+lost, duplicated, early and late, link down, and each reset alone in
+mid-traffic (``sys_pdelay_faults``, ``sys_discards``, ``sys_link`` and the
+``sys_reset`` tests). The other cases run in ``make test-suites`` and
+``make test-long`` only.
+
+``axis_cut``, ``rollover``, ``domain0_off`` and ``pdelay_interval`` need a
+bring-up of their own, so they run in ``make test-long`` with the full suites,
+the single short runs of the suite cases and the long forms
+(``dv/top/tests_long.list``, plusarg ``+long``). ``e2e_randinit`` runs there
+too, since the system list runs the whole design from random initial state in
+CI. A split of ``chain_suite`` into two processes with a bring-up each (the
+cases that need every port, then ``link_down``, the four port resets and
+``reset_core``) passed every case, with 1,491 and 1,457 CPU seconds on a
+machine at a load of about 40. The split was not kept. The second bring-up
+costs about 130 CPU seconds, and the reset half sampled no cover point of a
+reset in mid-frame. ``axis_cut`` also failed once as a case of
+``chain_suite`` (see the README's known issues).
+
+The short and long forms of a test make the same checks. The long form sends
+two to three times as many Syncs (every test's count is given as short and
+long in ``tb_wc_chain``) and runs ``e2e`` on three seeds, so it measures the
+relay invariant, latency and hop error over more samples. A few tests save
 simulated time in their short form:
 
 * ``rollover`` meets A's second boundary 1.4 ms after the load instead of
@@ -553,7 +565,7 @@ from the port path latencies:
    * - one-step relay latency to nine ports (``onestep_latency``)
      - every port within 1.5 us of the SFD in; the core's share from the last
        FCS byte in to the last ``tlast`` at most 419.3 ns, against 0.44 us
-   * - time error of one hop in every case of ``onestep_suite`` (``make test``)
+   * - time error of one hop in every case of ``onestep_suite`` (``make test-suites``)
      - worst 4.37 ns at A (``onestep_domains``, link delay -2.23 ns and
        correction against the model -2.22 ns) and 3.39 ns for B's hop alone,
        against 10 ns, outside the one span left out (two Syncs of
@@ -581,7 +593,7 @@ from the port path latencies:
        as a new one (a deliberate test bug), the case failed with 66 errors,
        first on ``LAST_DISCARD``, then on every port of A relaying the
        repeat
-   * - CPU time of ``onestep_suite`` (``make test``)
+   * - CPU time of ``onestep_suite`` (``make test-suites``)
      - 1,564 s with ``onestep_receipt_timeout``, ``onestep_fallback_load``
        and ``onestep_enable_writes`` (1,220 s without them), seed 1, on a
        loaded machine. With ``onestep_duplicate`` added, the same run took
@@ -894,8 +906,8 @@ Running
 -------
 
 ``TEST_LIST=dv/top/tests.list BUILD_DIR=build/top dv/run_tests.sh`` runs the
-suites and the single runs of ``make test``, and ``make test-long`` the long
-forms and the single short runs. A list line may name a suite's cases
+short suites of ``make test``, ``make test-suites`` the full suites, and
+``make test-long`` the full suites, the long forms and the single short runs. A list line may name a suite's cases
 (``cases=a,b,c``). The runner passes them on as ``+cases=``, counts each
 ``CASE PASS`` or ``CASE FAIL`` line of the log as an entry of its own, and
 fails a named case that has no verdict, so a run that stops early never shows

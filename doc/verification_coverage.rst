@@ -20,9 +20,10 @@ the files of ``rtl/wc_gptp.f``.
 
 The cover points of the test plan are counted in both tools. The Verilator
 runs give the bins of every covergroup, and the simulator's runs of
-``chain_suite`` and ``onestep_suite`` in ``make test`` give the bins that need
-two instances with traffic (one-step lanes, fallback causes, the rollover in
-residence and the resets in mid-frame). Verilator ran the chain several times
+``chain_suite_short`` and ``onestep_suite_short`` in ``make test`` add their
+own samples. The first seeds of the system list under Verilator hit all 49
+bins without the suites, the one-step lanes, fallback causes, rollover in
+residence and resets included (``sys_onestep`` and the ``sys_reset`` tests). Verilator ran the chain several times
 more slowly than the simulator (``e2e`` at 0.31 us of simulated time per CPU
 second on an earlier testbench, against 2.45 in the simulator). The report
 adds the two together.
@@ -65,13 +66,19 @@ built first, and the runs of a build start as soon as it is done.
      - Turns line coverage off for ``dv/``, which makes the models smaller and
        keeps testbench points out of the data. Covergroups are still counted.
    * - C++ ``-O0`` for cold code (``OPT_SLOW``) and for any file over 4 MB
-       (``large_files.mk``), ``-O1 -fno-inline -fno-tree-pta`` for the rest
+       (``large_files.mk``), ``-O1 -fno-inline -fno-tree-pta`` for the rest,
+       but ``-O2`` for the rest of the system build
      - Verilator gathers every coverage point of the design into one set-up
        function, which took gcc over 14 CPU minutes at ``-O1`` in the system
        build and 18 s at ``-O0``. It also expands every task call of a
        testbench's initial block into one coroutine, 160 MB of C++ in a
        single function for ``bmca``. The coroutine runs once per test, and
        the unit runs take seconds, so little optimization costs little there.
+       The system runs take minutes. Built at ``-O2`` (with
+       ``-O1 -fno-inline -fno-tree-pta`` for its coroutine file), the system
+       model took 1,557 CPU seconds to build against 815, and
+       ``sys_reset_core``, ``sys_relay_next`` and ``sys_bmca`` took 26, 104
+       and 154 CPU seconds against 59, 211 and 303.
        Note that ``--unroll-count 1`` cut that coroutine to 40 MB but changed
        the outcome of ``formal_slots`` seed 2 (an assertion failed that passes
        without it), so it is not used.
@@ -92,7 +99,10 @@ passing runs add coverage data. A run that fails or passes its time limit
 line, unless ``dv/known_issues.list`` names the test.
 
 In CI the Verilator run of a test of these lists is its only run, unless
-Verilator does not check it in full. Verilator accepts the sequence operators
+Verilator does not check it in full, or the test is named in
+``SIMULATOR_TESTS`` (Makefile). Those system tests reach no line, branch or
+bin under Verilator that the other runs miss (see Continuous integration
+below), so they run in the simulator alone, every seed. Verilator accepts the sequence operators
 ``or``, ``within`` and ``[->N]`` in a property but does not check them, and
 ``dv/coverage/simulator_runs.py`` looks for them in every source and include
 file of each test. Today no testbench or RTL file has one. A test that fails
@@ -102,7 +112,7 @@ well, so their assertions and checks stay in CI.
 
 A ``tio`` run costs several times as much CPU under Verilator as in the
 simulator (``tio_step`` about 60 CPU seconds against 3 or 4). So a list named in
-``FIRST_SEED_LISTS`` (the Makefile names the ``tio`` list) runs only the
+``FIRST_SEED_LISTS`` (the Makefile names the ``tio`` and system lists) runs only the
 first seed of each test under Verilator, and ``make test-top`` runs the other
 seeds in the simulator. A test named in ``ALL_SEED_TESTS`` keeps every seed
 under Verilator. That is ``tio_backpressure``. In a run of all 33 ``tio``
@@ -411,11 +421,13 @@ Continuous integration
 
 CI runs the coverage step on every landing. The Verilator runs of the unit,
 formal-simulation and system tests are their CI runs, and the simulator runs
-only the chain and network lists and the ``servo`` and ``bmca`` lists in CI
-(``make test-top``), with the tests that Verilator does not check in full and
-the later seeds of the ``tio`` tests. ``make test`` still runs every list in the
-simulator. The chain and network suites are the longest serial runs and set
-the end of CI, so they run at normal priority, and the proofs, the mutants and
+only the short chain suites (``chain_suite_short`` and
+``onestep_suite_short``), the network list and the ``servo`` and ``bmca``
+lists in CI (``make test-top``), with the tests that Verilator does not check
+in full, the tests of ``SIMULATOR_TESTS`` and the later seeds of the ``tio``
+and system tests. ``make test`` still runs every list in the simulator. The
+short chain suites are the longest serial runs and set the end of CI, so they
+run at normal priority, and the proofs, the mutants and
 the coverage builds and runs go beside them under ``nice``. The coverage report
 comes last, because it reads the suites' logs.
 
@@ -427,8 +439,70 @@ unless ``dv/known_issues.list`` has its ``coverage`` line. Either way the
 report prints every figure and every bin not hit. ``.ci/run`` reads the
 verdict and keeps that rule in a few plain lines.
 
-CI must stay under 10,000 CPU seconds and aims at half an hour on eight cores.
-The clean-clone run of ``.ci/run`` with an empty HOME on the final tree took
+CI must stay under 10,000 CPU seconds and aims at half an hour on eight cores,
+and we aim at 9,000 so that a machine with two cores finishes in a
+reasonable time. The last clean-clone run of ``.ci/run`` took 17,396 CPU
+seconds and 39 minutes (``make test-top`` 6,135, of which ``chain_suite``
+about 2,700 and ``onestep_suite`` about 1,740, coverage builds 2,091 and runs
+5,572, proofs 2,516, mutants 932). The changes below were measured one step
+at a time with the runners' own CPU figures, on the shared 8-core machine at
+a load of 7 to 56. ``.ci/run`` has not been run end to end since.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Change
+     - Before
+     - After
+   * - ``make test-top``
+     - CI runs the short suites, and ``make test-suites`` the full ones
+     - 3,338 (``chain_suite`` 2,262, ``onestep_suite`` 1,076)
+     - 1,080 (``chain_suite_short`` 538, ``onestep_suite_short`` 542)
+   * - ``make formal``
+     - the five pairing properties proved in one run, and the pairing faults
+       against their proofs in ``make formal-long``
+     - about 2,440 (five pairing runs of about 210 and five faulted pairing
+       proofs of about 175, measured one at a time)
+     - 646, every proof passed and all 17 faults caught (pairing run 196)
+   * - ``make coverage-runs``
+     - system build at ``-O2``
+     - build 815, ``sys_reset_core``, ``sys_relay_next`` and ``sys_bmca``
+       573
+     - build 1,557, the same runs 284
+   * - ``make coverage-runs``
+     - the 32 tests of ``SIMULATOR_TESTS`` run in the simulator alone
+     - 1,485 in 50 Verilator runs (1,195 for 11 system tests, 290 for 21
+       unit and formal-simulation tests), and 159 for the six builds that
+       only they need
+     - 193 for the 63 runs in the simulator that CI did not make before
+
+The first seeds of the 27 system tests took 3,527 CPU seconds under
+Verilator with the unit options, against about 470 in the simulator, and the
+373 other Verilator runs 1,531. To find the tests that add nothing to
+coverage, every point of ``rtl/`` and every cover-point bin that each
+Verilator run reached was compared, with the points of a module's instances
+taken together as the report takes them. Going from the most costly test
+down, a test could move when the tests still kept reached all of its points,
+and 124 of the 187 tests could. We moved the 11 system tests of that set, the
+five ``msg`` and ``tio`` tests that cost ten times as much under Verilator,
+and the tests of six builds that nothing else needs (``alu``, ``lclk``, the
+main ``csr`` build, the peer delay dispatch testbench and the guard and slots
+harnesses). Together they reach no point that the kept runs miss, so the
+coverage figures and the 49 bins are the same, and they still run in CI,
+every seed, in ``make test-top``. Each of the 16 system tests kept under
+Verilator needs 1 to 82 points that nothing else reaches (``sys_windows``
+the most). The check was made on the tree before these changes, and a test
+that comes to reach a point of its own must leave ``SIMULATOR_TESTS``.
+
+Scaled to the last CI run by the ratio of each step's figures after and
+before, the changes take about 2,750 CPU seconds off ``make test-top``, 1,850
+off the proofs and 2,250 off coverage, which gives an estimate of 10,600 CPU
+seconds. That is still over the budget of 10,000. In ``make test-top`` the
+randomized system tests took 903 CPU seconds for their nine runs and the
+``servo`` list 163 for its 19.
+
+The clean-clone run of ``.ci/run`` with an empty HOME on an earlier tree took
 9,135 CPU seconds and 23 minutes 2 seconds, with the netlist chain test of
 ``make pnr`` on the machine for part of it (``make test-top`` 2,504, of which
 ``chain_suite`` 1,276, the coverage builds 1,109 and runs 4,395, the proofs
@@ -504,8 +578,7 @@ verdict to missed.
 The same seed split was measured for the ``sync`` list and not taken. Its
 runs cost about 3.5 CPU seconds each under Verilator and 1.6 in the
 simulator, so its 37 later seeds would save only about 70, and its first
-seeds alone miss three branch and line points that the later seeds reach. The system list (about 27
-against 17 a run on an earlier measurement) was not measured. A list joins
+seeds alone miss three branch and line points that the later seeds reach. A list joins
 ``FIRST_SEED_LISTS`` only after a full Verilator run of it shows that the
 first seeds reach every point that all seeds reach, as was done for ``tio``.
 

@@ -33,8 +33,9 @@ compile_opt=${COMPILE_OPT:-"-O1 -fno-inline -fno-tree-pta"}
 slow_opt=-O0
 large_opt=${LARGE_OPT:--O0}
 
-# The chain and network testbenches run for many CPU minutes, so their model is
-# built at -O2, and only their large coroutine file gets the unit options.
+# The chain, network and system testbenches run for minutes, so their model is built at
+# -O2, and only their large coroutine file gets the unit options. With the unit options the
+# system build took about 750 CPU seconds less, and each of its runs twice as many.
 top_compile_opt="-O2"
 verilate_options=(--cc --exe --main --timing --assert --coverage-line --coverage-user
   --x-assign unique --x-initial unique -Wno-fatal
@@ -45,6 +46,10 @@ cover_points=dv/coverage/cover_points.f
 
 top_level() {
   [[ $1 == dv/top/* || $1 == dv/net/* ]]
+}
+
+long_runs() {
+  top_level "$1" || [[ $1 == dv/system/* ]]
 }
 
 source_files() {
@@ -104,12 +109,13 @@ runs() {
 
   # Test lines, one per seed, each tagged with its build. A list of FIRST_SEED_LISTS runs
   # only the first seed of each test here, but for the tests of ALL_SEED_TESTS, and its
-  # other seeds in the simulator (make test-top).
+  # other seeds in the simulator (make test-top). Tests of SIMULATOR_TESTS run there alone.
   local lists=${TEST_LIST:-$(ls dv/unit/*/tests.list dv/formal/tests.list dv/system/tests.list)}
   local list
   for list in $lists; do
     grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name filelist top seeds flags; do
       [ -n "$filter" ] && ! [[ " $filter " == *" $name "* ]] && continue
+      [[ " ${SIMULATOR_TESTS:-} " == *" $name "* ]] && continue
       [[ " ${FIRST_SEED_LISTS:-} " == *" $list "* && " ${ALL_SEED_TESTS:-} " != *" $name "* ]] &&
         seeds=${seeds%%,*}
       params=$(for word in ${flags:-}; do [[ $word == -G* ]] && printf '%s ' "$word"; done)
@@ -145,7 +151,7 @@ runs() {
     while read -r key filelist top flags; do
       params=$(for word in $flags; do [[ $word == -G* ]] && printf ' %s' "$word"; done)
       source_files "$filelist" | grep -qx rtl/wc_gptp.sv && params="$params -f $cover_points"
-      if top_level "$filelist"; then
+      if long_runs "$filelist"; then
         copy=true
         make_options="-f Vtb.mk -f $root/dv/coverage/large_files.mk OPT_FAST=\"$top_compile_opt\" OPT_SLOW=$slow_opt OPT_GLOBAL=-O2 LARGE_OPT=\"$compile_opt\""
       else

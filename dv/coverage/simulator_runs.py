@@ -10,7 +10,7 @@ as failing under Verilator alone. Writes those test lines to OUT, names each tes
 and its reason on stdout, and exits 2 when a file list or source is missing.
 A list named in FIRST_SEED_LISTS runs only the first seed of each test under
 Verilator, but for the tests named in ALL_SEED_TESTS, so its other seeds go to OUT
-as well.
+as well. A test named in SIMULATOR_TESTS runs in the simulator alone, every seed.
 """
 import os
 import re
@@ -67,6 +67,7 @@ def main():
     kept = []
     first_seed_lists = os.environ.get("FIRST_SEED_LISTS", "").split()
     all_seed_tests = os.environ.get("ALL_SEED_TESTS", "").split()
+    simulator_tests = os.environ.get("SIMULATOR_TESTS", "").split()
     with open(KNOWN, encoding="utf-8") as listing:
         verilator_fails = {text.split()[0][:-len("@verilator")] for text in listing
                            if text.split() and text.split()[0].endswith("@verilator")}
@@ -85,6 +86,8 @@ def main():
                     if fields[0] in verilator_fails:
                         found.add("fails under Verilator")
                     seeds = fields[3].split(",")
+                    if fields[0] in simulator_tests:
+                        found.add("simulator only")
                     if found:
                         kept.append(text)
                         print(f"{fields[0]}: {', '.join(sorted(found))}")

@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Runs the proofs of dv/formal, then checks that each listed fault breaks its proof."""
+"""Runs the proofs of dv/formal, then checks that each listed fault breaks its proof.
+
+  run_formal.py [all|proofs|faults|long]
+
+The long step runs the proofs and faulted proofs that CI leaves to make formal-long.
+"""
 import os
 import resource
 import shutil
@@ -13,15 +18,27 @@ ROOT = Path(__file__).resolve().parents[2]
 OUT = ROOT / os.environ.get("BUILD_DIR", "build") / "formal"
 ENV = dict(os.environ, TMPDIR="/tmp")
 
-# Proof file, tasks (None for a file without tasks)
+# Proof file, tasks (None for a file without tasks). The five pairing properties are proved
+# together with their lemmas in one run (sync_pairing all), which proves the lemmas once
+# instead of five times.
 PROOFS = [
-    ("sync_pairing", ["taken_offered", "one_port", "after_report", "ref", "once", "abandoned"]),
+    ("sync_pairing", ["taken_offered", "all"]),
     ("msg_guard", [None]),
     ("tio_fifo", [None]),
     ("slot", [None]),
     ("slots", ["one_in_flight", "load_free", "load_held", "clear_in_flight", "drop_cleared",
                "loads_together", "withdrawn_stable", "cover"]),
 ]
+
+# Runs of the long step (make formal-long): each pairing property alone with its lemmas, the
+# proof that the pairing faults break
+LONG_PROOFS = [
+    ("sync_pairing", ["one_port", "after_report", "ref", "once", "abandoned"]),
+]
+
+# Proof files whose faulted proofs run in the long step only, since each takes about three CPU
+# minutes. The other steps still run the simulations of those faults.
+LONG_FAULT_PROOFS = {"sync_pairing"}
 
 # Deliberate faults, each applied to a copy of rtl/ (or of the harness, for the
 # slot faults) and run against the proof
@@ -55,8 +72,8 @@ FAULTS = [
      "assign commit_valid = finish && !port_lost;",
      "msg_guard", None, "s_fup_guard_valid"),
     ("guard_sequence", "rtl/core/wc_msg_builder.sv",
-     "ram_rdata[PD_GUARD_SEQ+:16] == hold);",
-     "1'b1);",
+     ("ram_rdata[PD_GUARD_PREV_SEQ+:16] == hold;", "ram_rdata[PD_GUARD_SEQ+:16] == hold;"),
+     ("1'b1;", "1'b1;"),
      "msg_guard", None, "s_fup_guard_sequence"),
     ("guard_address", "rtl/core/wc_msg_builder.sv",
      "ADDR_PD_TX: step_addr = ctx_pd_addr(current.port, current.domain, 2'(PD_TX));",
@@ -177,7 +194,7 @@ def proof(item):
     return name, *run_sby(ROOT, sby, task, OUT / name)
 
 
-def fault(row):
+def fault(row, prove=True):
     name, path, old, new, sby, task, sva = row
     copy = OUT / "faults" / name
     shutil.rmtree(copy, ignore_errors=True)
@@ -195,7 +212,7 @@ def fault(row):
             return name, "NOT APPLIED", ""
         text = text.replace(old_text, new_text)
     (copy / path).write_text(text)
-    status, _ = run_sby(copy, sby, task, copy / "proof")
+    status = run_sby(copy, sby, task, copy / "proof")[0] if prove else "LONG"
     sims = ""
     if sva:
         caught = 0
@@ -212,7 +229,7 @@ def fault(row):
 
 def main():
     what = sys.argv[1] if len(sys.argv) > 1 else "all"
-    if what not in ("all", "proofs", "faults"):
+    if what not in ("all", "proofs", "faults", "long"):
         print(f"formal: unknown step {what}")
         return 1
     missing = [tool for tool in TOOLS if shutil.which(tool) is None]
@@ -226,8 +243,9 @@ def main():
     failures = 0
     start = time.time()
 
-    if what in ("all", "proofs"):
-        items = [(sby, task) for sby, tasks in PROOFS for task in tasks]
+    if what in ("all", "proofs", "long"):
+        items = [(sby, task) for sby, tasks in (LONG_PROOFS if what == "long" else PROOFS)
+                 for task in tasks]
         known = known_issues()
         with ThreadPoolExecutor(jobs) as pool:
             for name, status, seconds in pool.map(proof, items):
@@ -236,10 +254,14 @@ def main():
                 print(f"proof {name:28s} {status:8s} {seconds:6.0f} s{note}")
                 failures += status != "PASS" and not listed
 
-    if what in ("all", "faults"):
+    if what in ("all", "faults", "long"):
+        if what == "long":
+            rows = [(row, True) for row in FAULTS if row[4] in LONG_FAULT_PROOFS]
+        else:
+            rows = [(row, row[4] not in LONG_FAULT_PROOFS) for row in FAULTS]
         with ThreadPoolExecutor(jobs) as pool:
-            for name, status, sims in pool.map(fault, FAULTS):
-                broken = status in ("FAIL", "UNKNOWN")
+            for name, status, sims in pool.map(lambda item: fault(*item), rows):
+                broken = status in ("FAIL", "UNKNOWN", "LONG")
                 print(f"fault {name:28s} proof {status:8s} {sims}")
                 failures += not broken or (sims != "" and not sims.startswith(f"{len(SIM_SEEDS)}/"))
 

@@ -5,6 +5,7 @@ after_report
 ref
 once
 abandoned
+all
 
 [options]
 ~taken_offered: mode prove
@@ -26,6 +27,7 @@ after_report: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:
 ref: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_ref fv_sync/c:l_job_state fv_sync/c:l_records fv_sync/c:l_reported fv_sync/c:l_owner fv_sync/c:l_pair fv_sync/c:l_single fv_sync/c:l_context %u %u %u %u %u %u %u %d
 once: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_once fv_sync/c:l_job_state fv_sync/c:l_records fv_sync/c:l_reported fv_sync/c:l_owner fv_sync/c:l_pair fv_sync/c:l_single fv_sync/c:l_context %u %u %u %u %u %u %u %d
 abandoned: chformal -assert -remove fv_sync/c:p_* fv_sync/c:l_* %u fv_sync/c:p_fup_not_abandoned fv_sync/c:l_job_state fv_sync/c:l_records fv_sync/c:l_reported fv_sync/c:l_owner fv_sync/c:l_pair fv_sync/c:l_single fv_sync/c:l_context fv_sync/c:l_abandoned %u %u %u %u %u %u %u %u %d
+all: chformal -assert -remove fv_sync/c:p_rx_taken_offered
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
 [files]

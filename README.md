@@ -81,16 +81,19 @@ The tools are listed in `tools/README.rst`. Python 3 with Scapy, NumPy, SciPy
 and tshark are needed for the frame decode checks and the servo model.
 
 ```
-make test-top        # CI's simulator runs: the chain suites, the servo, bmca and randomized system lists, and the tests Verilator cannot check alone
+make test-top        # CI's simulator runs: the short chain suites, the servo, bmca and randomized system lists, and the tests Verilator cannot check alone
 make coverage        # every unit, formal and system test under Verilator, with line, branch and cover-point coverage
 make test            # every test list in the simulator
-make test-long       # long forms of the chain tests, single runs of the suites' cases, e2e_randinit
+make test-suites     # both chain suites with every case
+make test-stress     # seeds 2 and 3 of the randomized system tests
+make test-long       # both chain suites, long forms of the chain tests, single runs of the suites' cases, e2e_randinit
 make test-net-short  # both network suites in full and the other network short forms
 make test-net        # long forms of the network tests
 make test-time       # time error of four chained instances against the grandmaster
 make lint            # Verilator -Wall and slang on the product build, slang on every testbench
 make elab            # whole-design read: no latch, loop, undriven or multiply driven net
-make formal          # SymbiYosys proofs: Sync and Follow_Up pairing, event FIFO, one-step slot protocol
+make formal          # SymbiYosys proofs: Sync and Follow_Up pairing, event FIFO, one-step slot protocol, and the faults that break them
+make formal-long     # each pairing property proved alone, and the pairing faults against those proofs
 make mutants         # the deliberate one-line faults of dv/mutants/mutants.tsv, each against its test
 make synth           # synthesis on ASAP7, every module keeping its ports
 make pnr             # layout at WC and BC, equivalence proofs, netlist reset and netlist chain test
@@ -103,14 +106,27 @@ then `make test-top` beside `make formal`, `make mutants` and
 and wall time of all its steps together. Under Verilator the unit,
 formal-simulation and system tests are their own CI runs, except the later
 seeds of the tio and system tests, the randomized system tests
-(`dv/system/tests_stress.list`) and the system tests of Follow_Ups held in a
-MAC (`dv/system/tests_followup.list`), which cost a tenth as much or less in
-the simulator and run there. Three things left CI for its CPU budget: the network suites (a
-bring-up alone costs 700 to 1,000 CPU seconds, and both run in full in
-`make test-net-short`), `e2e_randinit` (the system list runs the whole design
-from random initial state in CI) and the Verilator runs of the servo and bmca
-unit lists (those lists run in the simulator in CI instead, see
-`doc/verification_coverage.rst`).
+(`dv/system/tests_stress.list`), the system tests of Follow_Ups held in a
+MAC (`dv/system/tests_followup.list`) and the tests of `SIMULATOR_TESTS`
+(Makefile), whose coverage the other runs reach. Those cost far less in the
+simulator and run there. These runs left CI for its CPU budget:
+
+- The network suites. A bring-up alone costs 700 to 1,000 CPU seconds, and
+  both suites run in full in `make test-net-short`.
+- `e2e_randinit`. The system list runs the whole design from random initial
+  state in CI.
+- The Verilator runs of the servo and bmca unit lists. Those lists run in the
+  simulator in CI instead (`doc/verification_coverage.rst`).
+- Most cases of the two chain suites, which took 4,400 CPU seconds together.
+  CI runs `chain_suite_short` and `onestep_suite_short`, whose cases measure
+  the relay latency, the correction across a second rollover and the hop
+  error, and `make test-suites` runs every case. The system list reaches
+  every cover-point bin in CI.
+- Seeds 2 and 3 of the randomized system tests, which cost about 600 CPU
+  seconds. CI runs seed 1 of each, and `make test-stress` the others.
+- The proof of each Sync pairing property alone, and the proofs of the five
+  pairing faults. CI proves the five properties together in one run and runs
+  the simulations of every fault, and `make formal-long` runs the rest.
 
 ## Measured results
 
@@ -126,19 +142,19 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,564 ps at WC | `make pnr` |
 | Port units' flip-flops | 400 GMII and 800 XGMII receive, 550 transmit | `wc_port_rx` 4,596 and `wc_port_tx` 5,186 over the ten ports (allocations 4,800 and 5,500) | `make synth` |
 | Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_sync` 2,276 (1,200), `wc_msg` 2,192 (2,000), `wc_csr` 1,793, `wc_bmca` 1,468, `wc_tio` 1,440, `wc_alu` 1,347, `wc_rx_dispatch` 975, `wc_vclk` 936, `wc_pdelay` 740, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
-| Relayed correction against the reference model | within 1 ns | within 1 ns on all 1,149 relayed Follow_Ups of `chain_suite` (216 negative incoming corrections), each also checked for its own TLV fields, and on the 2,397 relayed Follow_Ups and 1,420 one-step Syncs of `onestep_suite` (worst 0.031 ns beyond the model's range, 162 negative incoming corrections) | `make test-top` (`chain_suite`, `onestep_suite`) |
-| Relay latency to idle master ports | 1.5 us | within 1.5 us on every idle port (`latency` case of `chain_suite`, `onestep_latency` case of `onestep_suite`) | `make test-top` (`chain_suite`, `onestep_suite`) |
-| Core share of a one-step relay to nine ports | 0.44 us | worst 421.6 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-top` (`onestep_latency`) |
-| Time error per hop at the egress pins | 10 ns | worst 3.60 ns at A and 3.08 ns for B's hop (`chain_suite`), 4.46 ns and 3.70 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-top` (`chain_suite`, `onestep_suite`) |
+| Relayed correction against the reference model | within 1 ns | within 1 ns on all 1,149 relayed Follow_Ups of `chain_suite` (216 negative incoming corrections), each also checked for its own TLV fields, and on the 2,397 relayed Follow_Ups and 1,420 one-step Syncs of `onestep_suite` (worst 0.031 ns beyond the model's range, 162 negative incoming corrections) | `make test-suites` (`chain_suite`, `onestep_suite`) |
+| Relay latency to idle master ports | 1.5 us | within 1.5 us on every idle port (`latency` case of `chain_suite`, `onestep_latency` case of `onestep_suite`) | `make test-suites` (`chain_suite`, `onestep_suite`) |
+| Core share of a one-step relay to nine ports | 0.44 us | worst 421.6 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-suites` (`onestep_latency`) |
+| Time error per hop at the egress pins | 10 ns | worst 3.60 ns at A and 3.08 ns for B's hop (`chain_suite`), 4.46 ns and 3.70 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-suites` (`chain_suite`, `onestep_suite`) |
 | Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 8.83 ns at its trigger pins and 8.01 ns on its time bus, the instances at 2.87, 4.72, 6.72 and 8.83 ns (`net_time_error`, 7,122 CPU seconds on a loaded machine) | `make test-time` |
 | Servo against the double-precision model | within the servo specification's tolerances | exact on every one of 311 updates of the full servo suite, whose seven cases all passed, and on the 228 updates of `net_time_error` | `make test-net-short` (`net_servo_all`), `make test-time` |
 | Long runs outside CI | pass | `make test-net-short`: 19 of 19 runs and cases passed (10,750 CPU seconds on a loaded machine); `make test-time` passed; `make test-long` and `make test-net` were not run on this design (their last full passes, 57 of 57 and 17 of 17, were on earlier designs, see `doc/verification_issues.rst`) | `make test-long`, `make test-net`, `make test-net-short` |
-| One-step fallback under load | a fallback only where the correction cannot be ready | none of 297 Syncs fell back with four domains within 1 us, Pdelay and background frames on every port | `make test-top` (`onestep_fallback_load`) |
+| One-step fallback under load | a fallback only where the correction cannot be ready | none of 297 Syncs fell back with four domains within 1 us, Pdelay and background frames on every port | `make test-suites` (`onestep_fallback_load`) |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain, system and network run decodes with the expected fields and a good FCS | `make test-top` |
-| Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; two bounded (the slot fallback by BMC to depth 37, `p_rx_taken_offered` to depth 24), the rest without bound; each property also runs as SVA in the simulator; 2,516 CPU seconds in CI (the Sync pairing proofs on the relay banks take most of it) | `make formal` |
+| Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; two bounded (the slot fallback by BMC to depth 37, `p_rx_taken_offered` to depth 24), the rest without bound; each property also runs as SVA in the simulator; `make formal` 646 CPU seconds on a loaded machine, with the five pairing properties in one run of 196 (2,516 in the last CI run, when each ran alone) | `make formal`, `make formal-long` |
 | Mutants | 30, at most two waived | 77 rows: 72 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
 | Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 96.6% of lines and 93.2% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded), 400 of 400 Verilator runs passed | `make coverage` |
-| CI time | half an hour on eight cores, under 10,000 CPU seconds | not met: 17,396 CPU seconds and 39 min 9 s in a clean clone with an empty HOME (`make test-top` 6,135, coverage builds 2,091 and runs 5,572, proofs 2,516, mutants 932). The stronger checks of the chain model, the Sync pairing proofs on the relay banks and the new tests raised it from 9,135; it has not been brought back under the limit | `.ci/run` |
+| CI time | half an hour on eight cores, under 10,000 CPU seconds | not met in the last run: 17,396 CPU seconds and 39 min 9 s in a clean clone with an empty HOME (`make test-top` 6,135, coverage builds 2,091 and runs 5,572, proofs 2,516, mutants 932). Not run since the short chain suites, the single pairing proof, the `-O2` system build and `SIMULATOR_TESTS`, whose steps measured alone give an estimate of 10,600 CPU seconds (`doc/verification_coverage.rst`), still over the limit | `.ci/run` |
 | Layout, whole design | every net routed, no router DRC violation | met: 259,656 standard cells and 13 RAM macros, cell area 27,838 um2 in a die of 90,340 um2, 0 DRC violations, no unrouted net (detailed-route seed 7) | `make pnr` |
 | Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 115.6 ps (WC) and 748.7 ps (BC), hold 125.4 ps and 65.1 ps | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 20 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (12 to 224 s each) | `make pnr` |
