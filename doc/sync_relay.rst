@@ -1343,6 +1343,14 @@ slots and cycles named. Each test fails if its case was not reached.
        upstream Sync offered meanwhile. That Sync must not be taken while the
        report waits, and the port must get a Follow_Up for every Sync it sent
        two-step
+   * - ``sync_fup_owed``
+     - reports before and after the upstream Follow_Up, an old relay's report
+       after the next Sync paired with the ALU held so that two are owed,
+       Follow_Up timeouts with reports taken, a replaced Sync, ports leaving
+       the master role, a link down and grandmaster changes. In every sync
+       test a checker holds ``fup_owed`` to at least the Follow_Ups that the
+       testbench's reports have left owed, to 0 where nothing was reported,
+       and back to 0 within 200 cycles once nothing is owed
    * - ``sync_report_race``
      - port 9's entry holding Sync A and its Sync B waiting behind A in the
        ``wc_msg`` model, Sync C taken, then ``tx_ready`` held low for 60

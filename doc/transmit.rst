@@ -999,6 +999,11 @@ B's Follow_Up is built and matches the previous guard entry, which leaves one
 Follow_Up (C's) to come and ``fup_unbuilt`` at 1, so E leaves. Port 9 sends Syncs A, B, C and E, each with its own Follow_Up, and D
 is counted as replaced. The other ports and domains are not held meanwhile.
 
+The ``msg_fup_late_cpl`` unit test runs this case with a model of
+``fup_owed`` and checks that D waits, that no request is handed back and that
+every Follow_Up leaves in order. ``msg_sync_room`` checks the rule case by
+case, and that a Sync whose Follow_Up never comes holds nothing for good.
+
 A Sync whose Follow_Up ``wc_sync`` drops, because its relay ended, stays in
 ``fup_unbuilt`` until the next Follow_Up of its port and domain is built, and
 stops mattering once no Follow_Up is to come, so it never holds the port's

@@ -274,12 +274,10 @@ Open items that are not test failures
 - As grandmaster, every master port of a domain sends its Syncs at the
   interval of the lowest eligible port's timer, not at each port's own
   interval (sync relay specification, Origination as grandmaster).
-- The synthesis estimate meets the core clock with 34 ps (``make pnr``,
-  synthesis step), on a path from a job's ``kind`` register in
-  ``wc_sync_jobs`` into the issue register of ``wc_alu``. It met with 16 ps
-  on the design before the relay banks. No path was registered for it, so
-  the margin rests on the synthesis run. The routed layout meets the core
-  clock with 115.6 ps at WC.
+- The synthesis estimate meets the core clock with 63 ps (``make pnr``,
+  synthesis step), on a path from the state register of the ``wc_alu``
+  divider into ``wc_tio_seq``. The design before met it with 34 ps. No path was registered for it, so the margin rests on the
+  synthesis run. The routed layout meets the core clock with 114.3 ps at WC.
 - Elaboration warns that ``wc_sync_control`` indexes ``eligible_mask`` with a
   job's port number, whose width reaches past the ten ports. Relay jobs only
   ever hold a port of the build (``l_job_state`` of the formal page), so the

@@ -199,11 +199,10 @@ inverted gate:
 Results
 ~~~~~~~
 
-From one run of ``make pnr`` on the final design (with the relay banks, the
-Follow_Up queue and the other fixes of DR-28 to DR-35 on the design review
-page), from an empty build folder, with four threads for layout on a machine
-that ran the long simulations and other work at the same time, so the wall
-times are longer than on an idle machine:
+From one run of ``make pnr`` on the final design (with the Follow_Up room of
+DR-36 on the design review page), from an empty build folder, with four
+threads for layout on a machine that ran simulations and other work at the
+same time, so the wall times are longer than on an idle machine:
 
 .. list-table::
    :header-rows: 1
@@ -212,48 +211,48 @@ times are longer than on an idle machine:
      - Result
      - Wall time
    * - synthesis
-     - 191,494 cells, 23,769 flip-flops, estimated area 35,149.4. The core
-       clock is met by the estimate with 34 ps, on a path from a job's
-       ``kind`` register in ``wc_sync_jobs`` to the issue register of
-       ``wc_alu``
-     - with the layout
+     - 190,481 cells, 23,889 flip-flops, estimated area 35,188.6. The core
+       clock is met by the estimate with 63 ps, on a path from the state
+       register of the ``wc_alu`` divider to a register of ``wc_tio_seq``
+     - 3 minutes
    * - layout
-     - every net routed, no router DRC violation, no wiring fault; 259,656
-       standard cells and 13 RAM macros, cell area 27,838 um2 in a die of
-       90,340 um2
-     - 45 minutes with synthesis
+     - every net routed, no router DRC violation, no wiring fault; 265,256
+       standard cells and 13 RAM macros, cell area 28,268 um2 in a die of
+       90,435 um2
+     - 20 minutes
    * - setup and hold, WC and BC
      - no negative slack on any of the 21 clocks (table below), core setup
-       115.6 ps at WC
+       114.3 ps at WC
      - with the layout
    * - routed netlist against the synthesized netlist
      - equivalent
-     - 20 s
+     - 24 s
    * - RTL against the synthesized netlist, 13 proofs
-     - every unit equivalent: ``wc_alu`` 24 s, ``wc_bmca`` 51 s, ``wc_csr``
-       32 s, ``wc_lclk`` 12 s, ``wc_msg`` 115 s, ``wc_pdelay`` 43 s,
-       ``wc_port_rx`` 153 s, ``wc_port_tx`` 146 s, ``wc_rx_dispatch`` apart
-       211 s, ``wc_servo`` 29 s, ``wc_sync`` 224 s, ``wc_tio`` 34 s,
-       ``wc_vclk`` 16 s
-     - 18 minutes
+     - every unit equivalent: ``wc_alu`` 25 s, ``wc_bmca`` 48 s, ``wc_csr``
+       24 s, ``wc_lclk`` 7 s, ``wc_msg`` 71 s, ``wc_pdelay`` 26 s,
+       ``wc_port_rx`` 46 s, ``wc_port_tx`` 40 s, ``wc_rx_dispatch`` apart
+       89 s, ``wc_servo`` 22 s, ``wc_sync`` 125 s, ``wc_tio`` 49 s,
+       ``wc_vclk`` 9 s
+     - 10 minutes
    * - netlist from unknown state (``tb_gate_reset``)
      - every control and data output known in each of 2,000 core cycles
        after reset
-     - 25 CPU seconds
+     - 19 CPU seconds
    * - chain test with instance B as the netlist (``gate_chain``)
      - passed, 200 checks: asCapable of every port of A and B at 273.7 us,
-       144 relayed corrections checked (88 Follow_Ups and 56 one-step Syncs,
-       two-step and one-step at 1G and 10G), none beyond the model's range,
-       B's hop within 3.54 ns, 436 frames decoded by tshark, no unknown bit
-       on a checked output
-     - 53 minutes (2,115 CPU seconds)
+       144 relayed Follow_Ups and 56 one-step Syncs checked (two-step and
+       one-step at 1G and 10G), none beyond the model's range, B's hop
+       within 3.54 ns, 436 frames decoded by tshark, no unknown bit on a
+       checked output
+     - 29 minutes (979 CPU seconds)
    * - whole run
      - passed
-     - 1 hour 51 minutes
+     - 1 hour 2 minutes
 
-The design before this one (two relays per domain) passed every step in 18
-minutes on an idle machine with seed 7: 22,723 flip-flops, met by the
-estimate with 16 ps, core setup slack 208.5 ps at WC.
+The design before this one (the relay banks and the Follow_Up queue of DR-28
+to DR-35) passed every step in 1 hour 51 minutes on a more loaded machine:
+23,769 flip-flops, met by the estimate with 34 ps, core setup slack 115.6 ps
+at WC.
 
 Worst slack in picoseconds by clock group, at the slow (WC) and fast (BC)
 corners:
@@ -267,27 +266,27 @@ corners:
      - Setup BC
      - Hold BC
    * - ``clk`` (2.222 ns)
-     - 115.6
-     - 125.4
-     - 748.7
-     - 65.1
+     - 114.3
+     - 130.0
+     - 745.0
+     - 65.5
    * - ``gmii_rx_clk_0`` to ``_7`` (8 ns)
-     - 1,647.5
-     - 153.9
-     - 1,950.3
-     - 74.9
+     - 1,673.5
+     - 151.2
+     - 1,959.2
+     - 74.5
    * - ``gmii_tx_clk_0`` to ``_7`` (8 ns)
-     - 1,813.8
-     - 158.9
-     - 2,028.2
-     - 73.5
+     - 1,834.0
+     - 155.7
+     - 2,037.7
+     - 76.9
    * - ``xgmii_rx_clk_0``, ``_1`` (6.4 ns)
-     - 1,676.0
-     - 162.3
-     - 1,957.2
-     - 77.1
+     - 1,751.6
+     - 164.7
+     - 2,000.4
+     - 76.7
    * - ``xgmii_tx_clk_0``, ``_1`` (6.4 ns)
-     - 1,564.6
-     - 162.0
-     - 2,078.8
-     - 71.6
+     - 1,523.3
+     - 163.6
+     - 2,057.5
+     - 70.3

@@ -351,6 +351,30 @@ Tests
        Four rounds. Port 9's Follow_Up of A must carry A's three fields, and
        every other Follow_Up those of its own upstream Sync
      - Sync relay: Follow_Up computation, Transmit side: Frames
+   * - ``sys_late_cpl_fup``
+     - Domain 0, two-step. Port 9's MAC takes every frame at once and holds
+       the completion of the Follow_Up of Sync A while Syncs B, C and D of the
+       domain pair, 4 to 5 us apart, then gives it 3 to 6 us after D paired.
+       Four rounds. Every Sync that left port 9 with twoStepFlag set must get
+       exactly one Follow_Up after it, with its own values and in Sync order.
+       No Follow_Up is refused and ``IRQ_FUP_REFUSED`` stays clear. Ports 1 to
+       8 get every Sync within 1.5 us and its Follow_Up promptly
+     - Transmit side: Follow_Up room, Interface: Requests that meet
+   * - ``sys_late_cpl_domains``
+     - Domains 0, 1 and 2, two-step, port 9 holding one Follow_Up completion
+       in each domain as above while Syncs A to D of each domain pair, then
+       Sync E of domain 0, and the completions given 30 us after E's
+       Follow_Up. E must leave ports 1 to 8 within 1.5 us of its SFD and
+       their Follow_Ups of E must follow promptly. Port 9 then sends every
+       Follow_Up it owes, in order and none refused
+     - Transmit side: Follow_Up room, Sync relay: Follow_Ups owed
+   * - ``sys_late_cpl_random``
+     - One to three domains, completions on port 9 held for 5 to 60 us at
+       random, random upstream timing and about one upstream Follow_Up in
+       eight lost. Every two-step Sync whose relay was not abandoned must get
+       exactly one Follow_Up in order with its values, none refused, and the
+       other ports must not wait
+     - Transmit side: Follow_Up room
 
 The relay corrections of ``sys_discards`` and ``sys_onestep`` are checked
 against the residence measured at the pins within 400 ns of LocalClock. Both
