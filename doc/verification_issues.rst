@@ -27,17 +27,17 @@ the new ``dispatch_hold`` (21 runs) took 12.
 Runs not made
 -------------
 
-On the final design (the relay banks, the two-deep Follow_Up queue and DR-28
-to DR-35 of the design review page), which ``make pnr`` laid out and signed
-off, ``make test-time`` (``net_time_error``, the fourth instance within
-8.83 ns at its trigger pins) and ``make test-net-short`` (19 of 19 runs and
-cases) passed, on a machine that ran the layout and other simulations at the
-same time. ``make test-net`` was started beside them and stopped before any of
-its 17 runs had finished, to free memory for CI. ``make test-long`` was not
-started. Their last full passes were on earlier designs: ``make test-long``
-57 of 57 on the design before the fixes found at the ports, and ``make
-test-net`` 17 of 17 on the design before the offer hold of the peer delay
-unit.
+On the final design (with the Follow_Up room of DR-36 on the design review
+page), which ``make pnr`` laid out and signed off, ``make test-time``
+(``net_time_error``, the fourth instance within 8.83 ns at its trigger pins),
+``make test-net-short`` (19 of 19 runs and cases) and ``make test-suites``
+(both chain suites and their 38 cases) passed, on a machine that ran the
+layout and other simulations at the same time. ``make test-long``,
+``make test-net`` and ``make test-stress`` were not run on it, for lack of
+time beside the layout and CI. The last full passes of the first two were on
+earlier designs: ``make test-long`` 57 of 57 on the design before the fixes
+found at the ports, and ``make test-net`` 17 of 17 on the design before the
+offer hold of the peer delay unit.
 
 Open items that are not test failures
 -------------------------------------

@@ -792,6 +792,9 @@ module tb_sync;
   longint unsigned owed_quiet[NP][ND];
   bit owed_stuck_flagged[NP][ND];
   bit owed_low_flagged[NP][ND];
+  // A relay that a Follow_Up timeout abandons keeps its stamped records, and
+  // their count, until the domain's next relay starts
+  bit owed_linger[NP][ND];
   owed_change_t owed_history[NP][ND][$];
   owed_span_t owed_spans[NP][ND][$];
   int owed_slave[ND];
@@ -820,6 +823,7 @@ module tb_sync;
         owed_quiet[p][d] = 0;
         owed_stuck_flagged[p][d] = 1'b0;
         owed_low_flagged[p][d] = 1'b0;
+        owed_linger[p][d] = 1'b0;
       end
     end
   end
@@ -849,6 +853,9 @@ module tb_sync;
     domain = owed_entry[key].domain;
     owed_entry[key].open = 1'b0;
     owed_open[port][domain]--;
+    // The return to 0 is timed from the close, which may come in the cycle
+    // the report opened the entry
+    owed_quiet[port][domain] = cycle;
     if (reason != "" && fup_owed[port][domain] != 0) owed_closed[reason]++;
   endfunction
 
@@ -869,11 +876,19 @@ module tb_sync;
   endfunction
 
   function automatic void end_held(input int domain, input string reason);
+    if (held_relay[domain] >= 0 && reason == "Follow_Up timeout") begin
+      foreach (owed_entry[k]) begin
+        if (owed_entry[k].open && owed_entry[k].relay == held_relay[domain]) begin
+          owed_linger[owed_entry[k].port][domain] = 1'b1;
+        end
+      end
+    end
     if (held_relay[domain] >= 0) end_relay(held_relay[domain], reason);
     held_relay[domain] = -1;
   endfunction
 
   function automatic void clear_domain(input int domain, input string reason);
+    for (int p = 0; p < NP; p++) owed_linger[p][domain] = 1'b0;
     foreach (owed_relay[r]) if (r / 65536 == domain) owed_relay[r].state = RELAY_ENDED;
     foreach (owed_entry[k]) begin
       if (owed_entry[k].open && owed_entry[k].domain == domain) close_entry(k, reason);
@@ -884,6 +899,7 @@ module tb_sync;
   function automatic void start_relay(input int domain, input int relay, input relay_state_e state);
     owed_relay[relay] = '{state, cycle};
     newest_relay[domain] = relay;
+    for (int p = 0; p < NP; p++) owed_linger[p][domain] = 1'b0;
     if (state == RELAY_HELD) begin
       held_relay[domain] = relay;
       held_timer[domain] = 1'b0;
@@ -940,6 +956,7 @@ module tb_sync;
           if (!owed_eligible(p, d)) begin
             last_ineligible[p][d] = longint'(cycle);
             if (owed_open[p][d] != 0) close_port(p, d, "not an eligible master");
+            owed_linger[p][d] = 1'b0;
           end
         end
       end
@@ -961,6 +978,7 @@ module tb_sync;
           owed_quiet[p][d] = cycle;
           owed_stuck_flagged[p][d] = 1'b0;
           owed_low_flagged[p][d] = 1'b0;
+          owed_linger[p][d] = 1'b0;
           owed_history[p][d].delete();
           owed_spans[p][d].delete();
         end
@@ -1004,7 +1022,7 @@ module tb_sync;
           // its relay ends, so the count may wait for as long as the channel
           offered = tx_valid && (!tx_ready || (tx.kind == TXK_FOLLOW_UP && tx.port_mask[p] &&
                                                tx.domain == DOMAIN_W'(d)));
-          if (owed_open[p][d] != 0 || offered) owed_quiet[p][d] = cycle;
+          if (owed_open[p][d] != 0 || offered || owed_linger[p][d]) owed_quiet[p][d] = cycle;
           if (fup_owed[p][d] == 0) begin
             owed_stuck_flagged[p][d] = 1'b0;
           end else if (!owed_stuck_flagged[p][d] && !reported_any[p][d]) begin

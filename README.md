@@ -136,46 +136,45 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 
 | Item | Requirement | Measured | Target |
 |---|---|---|---|
-| Flip-flops, whole design | fewer than 25,000 | 23,769, every module keeping its ports | `make synth` |
+| Flip-flops, whole design | fewer than 25,000 | 23,889, every module keeping its ports | `make synth` |
 | Multiplier arrays | one | one, the hand-built array in `wc_alu_mul` | `make synth` |
-| Core clock | 450 MHz (2.222 ns) | met by the synthesis estimate with 34 ps; after routing, met with setup slack 115.6 ps at WC | `make synth`, `make pnr` |
-| GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,564 ps at WC | `make pnr` |
+| Core clock | 450 MHz (2.222 ns) | met by the synthesis estimate with 63 ps; after routing, met with setup slack 114.3 ps at WC | `make synth`, `make pnr` |
+| GMII and XGMII clocks | 125 MHz, 156.25 MHz | met after routing, setup slack at least 1,523 ps at WC | `make pnr` |
 | Port units' flip-flops | 400 GMII and 800 XGMII receive, 550 transmit | `wc_port_rx` 4,596 and `wc_port_tx` 5,186 over the ten ports (allocations 4,800 and 5,500) | `make synth` |
-| Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_sync` 2,276 (1,200), `wc_msg` 2,192 (2,000), `wc_csr` 1,793, `wc_bmca` 1,468, `wc_tio` 1,440, `wc_alu` 1,347, `wc_rx_dispatch` 975, `wc_vclk` 936, `wc_pdelay` 740, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
+| Core units' flip-flops | allocation in `doc/architecture.rst` | `wc_sync` 2,276 (1,200), `wc_msg` 2,312 (2,000), `wc_csr` 1,793, `wc_bmca` 1,468, `wc_tio` 1,440, `wc_alu` 1,347, `wc_rx_dispatch` 975, `wc_vclk` 936, `wc_pdelay` 740, `wc_servo` 536, `wc_lclk` 252 | `make synth` |
 | Relayed correction against the reference model | within 1 ns | within 1 ns on all 1,149 relayed Follow_Ups of `chain_suite` (216 negative incoming corrections), each also checked for its own TLV fields, and on the 2,397 relayed Follow_Ups and 1,420 one-step Syncs of `onestep_suite` (worst 0.031 ns beyond the model's range, 162 negative incoming corrections) | `make test-suites` (`chain_suite`, `onestep_suite`) |
 | Relay latency to idle master ports | 1.5 us | within 1.5 us on every idle port (`latency` case of `chain_suite`, `onestep_latency` case of `onestep_suite`) | `make test-suites` (`chain_suite`, `onestep_suite`) |
 | Core share of a one-step relay to nine ports | 0.44 us | worst 421.6 ns, last FCS byte in to the last `tlast` of nine one-step ports | `make test-suites` (`onestep_latency`) |
 | Time error per hop at the egress pins | 10 ns | worst 3.60 ns at A and 3.08 ns for B's hop (`chain_suite`), 4.46 ns and 3.70 ns (`onestep_suite`, outside one span of `onestep_latency_writes`, which moves A's port-5 latency by 40.2 ns on purpose) | `make test-suites` (`chain_suite`, `onestep_suite`) |
-| Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 8.83 ns at its trigger pins and 8.01 ns on its time bus, the instances at 2.87, 4.72, 6.72 and 8.83 ns (`net_time_error`, 7,122 CPU seconds on a loaded machine) | `make test-time` |
+| Time error of a locked domain clock after four hops | 40 ns | the fourth instance within 8.83 ns at its trigger pins and 8.01 ns on its time bus, the instances at 2.87, 4.72, 6.72 and 8.83 ns (`net_time_error`, 5,623 CPU seconds on a loaded machine) | `make test-time` |
 | Servo against the double-precision model | within the servo specification's tolerances | exact on every one of 311 updates of the full servo suite, whose seven cases all passed, and on the 228 updates of `net_time_error` | `make test-net-short` (`net_servo_all`), `make test-time` |
-| Long runs outside CI | pass | `make test-net-short`: 19 of 19 runs and cases passed (10,750 CPU seconds on a loaded machine); `make test-time` passed; `make test-long` and `make test-net` were not run on this design (their last full passes, 57 of 57 and 17 of 17, were on earlier designs, see `doc/verification_issues.rst`) | `make test-long`, `make test-net`, `make test-net-short` |
+| Long runs outside CI | pass | `make test-net-short`: 19 of 19 runs and cases passed (8,488 CPU seconds on a loaded machine); `make test-time` passed; `make test-suites`: both suites and their 38 cases passed (4,421 CPU seconds); `make test-long`, `make test-net` and `make test-stress` were not run on this design (the last full passes of the first two, 57 of 57 and 17 of 17, were on earlier designs, see `doc/verification_issues.rst`) | `make test-long`, `make test-net`, `make test-net-short`, `make test-suites`, `make test-stress` |
 | One-step fallback under load | a fallback only where the correction cannot be ready | none of 297 Syncs fell back with four domains within 1 us, Pdelay and background frames on every port | `make test-suites` (`onestep_fallback_load`) |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain, system and network run decodes with the expected fields and a good FCS | `make test-top` |
 | Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; two bounded (the slot fallback by BMC to depth 37, `p_rx_taken_offered` to depth 24), the rest without bound; each property also runs as SVA in the simulator; `make formal` 646 CPU seconds on a loaded machine, with the five pairing properties in one run of 196 (2,516 in the last CI run, when each ran alone) | `make formal`, `make formal-long` |
 | Mutants | 30, at most two waived | 77 rows: 72 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
 | Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 96.6% of lines and 93.2% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded), 400 of 400 Verilator runs passed | `make coverage` |
 | CI time | half an hour on eight cores, under 10,000 CPU seconds | not met in the last run: 17,396 CPU seconds and 39 min 9 s in a clean clone with an empty HOME (`make test-top` 6,135, coverage builds 2,091 and runs 5,572, proofs 2,516, mutants 932). Not run since the short chain suites, the single pairing proof, the `-O2` system build and `SIMULATOR_TESTS`, whose steps measured alone give an estimate of 10,600 CPU seconds (`doc/verification_coverage.rst`), still over the limit | `.ci/run` |
-| Layout, whole design | every net routed, no router DRC violation | met: 259,656 standard cells and 13 RAM macros, cell area 27,838 um2 in a die of 90,340 um2, 0 DRC violations, no unrouted net (detailed-route seed 7) | `make pnr` |
-| Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 115.6 ps (WC) and 748.7 ps (BC), hold 125.4 ps and 65.1 ps | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 20 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (12 to 224 s each) | `make pnr` |
+| Layout, whole design | every net routed, no router DRC violation | met: 265,256 standard cells and 13 RAM macros, cell area 28,268 um2 in a die of 90,435 um2, 0 DRC violations, no unrouted net (detailed-route seed 7) | `make pnr` |
+| Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 114.3 ps (WC) and 745.0 ps (BC), hold 130.0 ps and 65.5 ps | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 24 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (7 to 125 s each) | `make pnr` |
 | Synthesized netlist from unknown state | every control output known after reset | every output known in each of 2,000 core cycles after reset | `make pnr` |
-| Synthesized netlist, one top-level test | passes | passed: `gate_chain`, B as the netlist and A as RTL, asCapable, two-step and one-step relay at 1G and 10G, 144 corrections within the model, 436 frames decoded by tshark, no unknown output bit (2,115 CPU seconds on a loaded machine) | `make pnr`, `make gate-chain` |
-| `make pnr` as a whole | passes | passed, every step, in 1 hour 51 minutes with four layout threads on a machine running the long simulations beside it (18 minutes on an idle machine for the design before) (`doc/verification_signoff.rst`) | `make pnr` |
+| Synthesized netlist, one top-level test | passes | passed: `gate_chain`, B as the netlist and A as RTL, asCapable, two-step and one-step relay at 1G and 10G, 144 relayed Follow_Ups and 56 one-step Syncs within the model, 436 frames decoded by tshark, no unknown output bit (979 CPU seconds on a loaded machine) | `make pnr`, `make gate-chain` |
+| `make pnr` as a whole | passes | passed, every step, in 1 hour 2 minutes with four layout threads on a machine running other simulations beside it, 22 minutes of them synthesis and layout (`doc/verification_signoff.rst`) | `make pnr` |
 
-Release 1.0 is not declared. The design with the relay banks, the two-deep
-Follow_Up queue and the other fixes of DR-28 to DR-35 (design review page) was
-laid out and signed off with `make pnr`, and CI passes on it, over its CPU
-budget (see CI time). `make test-time`
-and `make test-net-short` passed on it; `make test-long` and `make test-net`
-were not run on it (known issues below).
+Release 1.0 is not declared. The design with the Follow_Up room of DR-36
+(design review page) was laid out and signed off with `make pnr`, and
+`make test-suites`, `make test-time` and `make test-net-short` passed on it.
+`make test-long`, `make test-net` and `make test-stress` were not run on it
+(known issues below).
 
 ## Known issues
 
 No test is listed as failing in `dv/known_issues.list`. The open items are
 detailed in `doc/verification_issues.rst`:
 
-- `make test-long` and `make test-net` were not run on the laid-out design
-  (see Long runs above).
+- `make test-long`, `make test-net` and `make test-stress` were not run on
+  the laid-out design (see Long runs above).
 - CI takes 17,396 CPU seconds against its budget of 10,000 (see CI time), so
   on a machine with two cores it would run for over two hours.
 - A one-step Sync picked on a master port whose record `wc_sync` then drops,
