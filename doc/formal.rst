@@ -648,13 +648,17 @@ Simulation of the slot properties
 Running
 -------
 
-``make formal`` runs ``dv/formal/run_formal.py``. It first checks that
+``make formal`` runs ``dv/formal/run_formal.py``. It proves the five pairing
+properties together in one run (``sync_pairing_all``), which proves their
+shared lemmas once, and runs the simulations of every fault. ``make
+formal-long`` proves each pairing property alone and runs the five pairing
+faults against those proofs. Both first check that
 ``sby``, ``yosys``, ``yosys-abc``, ``yices-smt2``, ``bitwuzla`` and the simulator are
-installed, then runs every proof (``JOBS`` at a time, by default one per
-core), then the fault checks, and prints one line per proof and fault and the
-CPU seconds of the whole run. It exits non-zero if a tool is missing, if a
+installed, then run their proofs (``JOBS`` at a time, by default one per
+core), then the fault checks, and print one line per proof and fault and the
+CPU seconds of the whole run. Each exits non-zero if a tool is missing, if a
 proof ends in anything but a pass (a counterexample, an undecided induction,
-a time-out after 30 minutes, a tool error, or a status file or log that does
+a time-out after an hour, a tool error, or a status file or log that does
 not say PASS), or if a fault is not applied, leaves its proof passing, or
 fails to fire its named assertion on both simulation seeds. A proof that
 fails with a counterexample and is listed by name in ``dv/known_issues.list``
@@ -689,10 +693,14 @@ load of about 65 on 8 cores, so they are on the high side.
      - 24
      - 37
    * - ``sync_pairing_one_port``, ``_after_report``, ``_ref``, ``_once``,
-       ``_abandoned``
+       ``_abandoned`` (``make formal-long``)
      - smtbmc bitwuzla, k-induction
      - 4
      - 196, 238, 252, 217, 252
+   * - ``sync_pairing_all`` (the five together, ``make formal``)
+     - smtbmc bitwuzla, k-induction
+     - 4
+     - 196
    * - ``msg_guard``
      - abc pdr
      - unbounded
