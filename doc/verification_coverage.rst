@@ -441,12 +441,15 @@ verdict and keeps that rule in a few plain lines.
 
 CI must stay under 10,000 CPU seconds and aims at half an hour on eight cores,
 and we aim at 9,000 so that a machine with two cores finishes in a
-reasonable time. The last clean-clone run of ``.ci/run`` took 17,396 CPU
+reasonable time. Before the changes below, a clean-clone run of ``.ci/run`` took 17,396 CPU
 seconds and 39 minutes (``make test-top`` 6,135, of which ``chain_suite``
 about 2,700 and ``onestep_suite`` about 1,740, coverage builds 2,091 and runs
 5,572, proofs 2,516, mutants 932). The changes below were measured one step
 at a time with the runners' own CPU figures, on the shared 8-core machine at
-a load of 7 to 56. ``.ci/run`` has not been run end to end since.
+a load of 7 to 56. Run end to end afterwards in a clean clone with an empty
+HOME, ``.ci/run`` passed in 8,668 CPU seconds and 23 minutes 24 seconds
+(``make test-top`` 2,016, coverage builds 2,526 and runs 2,686, proofs 540,
+mutants 792), under the budget and the 9,000 we aim at.
 
 .. list-table::
    :header-rows: 1
@@ -498,9 +501,12 @@ that comes to reach a point of its own must leave ``SIMULATOR_TESTS``.
 Scaled to the last CI run by the ratio of each step's figures after and
 before, the changes take about 2,750 CPU seconds off ``make test-top``, 1,850
 off the proofs and 2,250 off coverage, which gives an estimate of 10,600 CPU
-seconds. That is still over the budget of 10,000. In ``make test-top`` the
-randomized system tests took 903 CPU seconds for their nine runs and the
-``servo`` list 163 for its 19.
+seconds, over the budget of 10,000. The run end to end, given above, took
+8,668 with seed 1 of the randomized system tests alone, so the estimate was
+high. In ``make test-top`` the
+randomized system tests took 903 CPU seconds for their nine runs, so their
+seeds 2 and 3 moved to ``make test-stress``, and the ``servo`` list took 163
+for its 19.
 
 The clean-clone run of ``.ci/run`` with an empty HOME on an earlier tree took
 9,135 CPU seconds and 23 minutes 2 seconds, with the netlist chain test of

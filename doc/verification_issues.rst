@@ -42,12 +42,10 @@ offer hold of the peer delay unit.
 Open items that are not test failures
 -------------------------------------
 
-- CI took 17,396 CPU seconds and 39 minutes in a clean clone, against its
-  budget of 10,000 CPU seconds (``make test-top`` 6,135, coverage builds 2,091
-  and runs 5,572, proofs 2,516, mutants 932). The stronger checks of the chain
-  model, the Sync pairing proofs on the relay banks and the new tests raised
-  it from 9,135. It has not been brought back under the budget, so on a
-  machine with two cores CI would run for over two hours.
+- CI runs short forms of the two chain suites, one run of the Sync pairing
+  proofs and seed 1 of the randomized system tests. Their full forms run in
+  ``make test-suites``, ``make formal-long`` and ``make test-stress``, outside
+  CI (coverage page, CI time).
 - A Sync that follows a paired one waits with ``rx_ready`` low until the
   paired Sync's terms are written and none of its egress records is stamped,
   and any Sync waits while a Sync report of its domain waits on ``rpt_valid``

@@ -152,9 +152,9 @@ timed is on the sign-off page (`doc/verification_signoff.rst`).
 | One-step fallback under load | a fallback only where the correction cannot be ready | none of 297 Syncs fell back with four domains within 1 us, Pdelay and background frames on every port | `make test-suites` (`onestep_fallback_load`) |
 | Frame decode by tshark | every emitted frame | every frame of every passing chain, system and network run decodes with the expected fields and a good FCS | `make test-top` |
 | Formal proofs | pairing, event FIFO, one-step slot protocol at two ports and two domains | every property proved, 0 failing; two bounded (the slot fallback by BMC to depth 37, `p_rx_taken_offered` to depth 24), the rest without bound; each property also runs as SVA in the simulator; `make formal` 646 CPU seconds on a loaded machine, with the five pairing properties in one run of 196 (2,516 in the last CI run, when each ran alone) | `make formal`, `make formal-long` |
-| Mutants | 30, at most two waived | 77 rows: 72 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
-| Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 96.6% of lines and 93.2% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded), 400 of 400 Verilator runs passed | `make coverage` |
-| CI time | half an hour on eight cores, under 10,000 CPU seconds | not met in the last run: 17,396 CPU seconds and 39 min 9 s in a clean clone with an empty HOME (`make test-top` 6,135, coverage builds 2,091 and runs 5,572, proofs 2,516, mutants 932). Not run since the short chain suites, the single pairing proof, the `-O2` system build and `SIMULATOR_TESTS`, whose steps measured alone give an estimate of 10,600 CPU seconds (`doc/verification_coverage.rst`), still over the limit | `.ci/run` |
+| Mutants | 30, at most two waived | 80 rows: 75 killed, 5 proved equivalent (m20, m52, m402, m502, m608), none waived | `make mutants` |
+| Line and branch coverage | 90% of lines and of branches, every cover-point bin | met: 96.6% of lines and 93.2% of branches of `rtl/wc_gptp.f`, 49 of 49 cover-point bins (three discard-reason bins that the specification never writes are excluded), 356 of 356 Verilator runs passed (the tests of `SIMULATOR_TESTS` run in the simulator) | `make coverage` |
+| CI time | half an hour on eight cores, under 10,000 CPU seconds | met: 8,668 CPU seconds and 23 min 24 s in a clean clone with an empty HOME (`make test-top` 2,016, coverage builds 2,526 and runs 2,686, proofs 540, mutants 792) | `.ci/run` |
 | Layout, whole design | every net routed, no router DRC violation | met: 265,256 standard cells and 13 RAM macros, cell area 28,268 um2 in a die of 90,435 um2, 0 DRC violations, no unrouted net (detailed-route seed 7) | `make pnr` |
 | Setup and hold after routing | no negative slack at WC and BC | met on all 21 clocks: core setup 114.3 ps (WC) and 745.0 ps (BC), hold 130.0 ps and 65.5 ps | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved: routed against synthesized netlist in 24 s, and the RTL against the synthesized netlist unit by unit, 13 of 13 (7 to 125 s each) | `make pnr` |
@@ -175,8 +175,6 @@ detailed in `doc/verification_issues.rst`:
 
 - `make test-long`, `make test-net` and `make test-stress` were not run on
   the laid-out design (see Long runs above).
-- CI takes 17,396 CPU seconds against its budget of 10,000 (see CI time), so
-  on a machine with two cores it would run for over two hours.
 - A one-step Sync picked on a master port whose record `wc_sync` then drops,
   and which falls back in the shim, gets no Follow_Up. Found by reading.
 - The Sync pairing proof leaves out origination, one-step, the Follow_Up
