@@ -652,7 +652,7 @@ limits.
      - 729
      - passed, 761 checks, servo model exact on 22 updates, 408 frames
 
-In the same session, on the same design, ``net_servo_all`` of
+On the same design, ``net_servo_all`` of
 ``make test-net-short`` passed every one of its seven cases, ``net_step``
 with the set-up that writes back only the two limits among them: 8,229
 checks, the servo model exact on all 311 updates, 3,732 frames decoded, in
