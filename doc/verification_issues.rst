@@ -71,6 +71,14 @@ Open items that are not test failures
   was left out, and the simulation assertion in ``wc_sync_jobs`` checks it.
   The guard proof (``msg_guard``) takes the guard word as free input, so the
   move of the current entry to the previous one is not proved.
+- A stamped record of a relay that a Follow_Up timeout abandoned stays
+  counted in ``fup_owed`` until the domain's next relay starts. By reading
+  it holds no Sync, since a later Sync of that port and domain belongs to a
+  later relay, whose start clears the record. Not tested.
+- A port job whose Sync report is taken in the cycle its domain is cleared
+  is not marked stale. It runs on as a job of an old relay, counted in
+  ``fup_owed``, and may still request its Follow_Up. Found by reading while a
+  testbench check was examined, not tested.
 - A one-step Sync request leaves the pending two-step Syncs outside its mask,
   which are then built with its ``ref_id``. Such a Sync is no longer matched
   by ``wc_sync``'s check of the replaced Syncs against the domain's last

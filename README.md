@@ -175,6 +175,8 @@ detailed in `doc/verification_issues.rst`:
 
 - `make test-long`, `make test-net` and `make test-stress` were not run on
   the laid-out design (see Long runs above).
+- A port job whose Sync report is taken in the cycle its domain is cleared
+  is not marked stale and runs on as an old relay's job. Found by reading.
 - A one-step Sync picked on a master port whose record `wc_sync` then drops,
   and which falls back in the shim, gets no Follow_Up. Found by reading.
 - The Sync pairing proof leaves out origination, one-step, the Follow_Up
