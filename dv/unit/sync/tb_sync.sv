@@ -1253,6 +1253,15 @@ module tb_sync;
   end
 
   // Scenario helpers
+  // A one-cycle grandmaster change of a domain, after which its master ports
+  // expect a fresh relay
+  task automatic grandmaster_change(input int domain);
+    gm_change[domain] = 1'b1;
+    @(posedge clk);
+    gm_change[domain] = 1'b0;
+    sync_expect[domain].push_back('{masters(port_role, domain, NP), 16'd0, 1'b1});
+  endtask
+
   task automatic wait_cycles(input int n);
     repeat (n) @(posedge clk);
   endtask
@@ -1853,10 +1862,7 @@ module tb_sync;
           cases["gm change during prepare"]++;
         end
         if (tx_valid && onestep_request(tx)) fail("prepare ended sooner than expected");
-        gm_change[0] = 1'b1;
-        @(posedge clk);
-        gm_change[0] = 1'b0;
-        sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+        grandmaster_change(0);
         abandon_onestep(0, sequence_id);
         wait_cycles(400);
         servo_expect[0].delete();
@@ -1892,10 +1898,7 @@ module tb_sync;
           cases["role change while offered"]++;
         end
         2: begin
-          gm_change[0] = 1'b1;
-          @(posedge clk);
-          gm_change[0] = 1'b0;
-          sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+          grandmaster_change(0);
           abandon_onestep(0, sequence_id);
           cases["gm change while offered"]++;
         end
@@ -1951,10 +1954,7 @@ module tb_sync;
             tx.ref_id == sequence_id;
       end
       if (!waiting) fail("the one-step request never waited behind another request");
-      gm_change[0] = 1'b1;
-      @(posedge clk);
-      gm_change[0] = 1'b0;
-      sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+      grandmaster_change(0);
       abandon_onestep(0, waiting_sequence);
       wait_cycles(30);
       msg.tx_ready_percent = 80;
@@ -2472,10 +2472,7 @@ module tb_sync;
     send_sync(0, slave, sequence_id);
     wait_cycles(60);
     stops_from   = msg.tmr_set_log.size();
-    gm_change[0] = 1'b1;
-    @(posedge clk);
-    gm_change[0] = 1'b0;
-    sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+    grandmaster_change(0);
     wait_cycles(20);
     send_discarded_fup(0, slave, sequence_id, RSN_FUP_EARLY);
     wait_rx_idle();
@@ -2713,10 +2710,7 @@ module tb_sync;
     for (int wait_count = 0; wait_count < 200 && !rx_hold; wait_count++) @(posedge clk);
     if (!rx_hold) fail("one-step Sync not withdrawn while its ingress job waits");
     wait_cycles(4);
-    gm_change[0] = 1'b1;
-    @(posedge clk);
-    gm_change[0] = 1'b0;
-    sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+    grandmaster_change(0);
     abandon_onestep(0, sequence0);
     void'(servo_expect[0].pop_back());
     expected_reason[RSN_FUP_LATE]++;
@@ -4349,10 +4343,7 @@ module tb_sync;
       end
       wait_rx_idle();
       wait_cycles(300);
-      gm_change[0] = 1'b1;
-      @(posedge clk);
-      gm_change[0] = 1'b0;
-      sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+      grandmaster_change(0);
       wait_cycles(20);
       if (round == 0) send_discarded_fup(0, 0, sequence_a, RSN_FUP_EARLY);
       pause_round();
@@ -4381,10 +4372,7 @@ module tb_sync;
       if (!seen) fail("no Follow_Up offered while tx_ready was held low");
       offered_port = $clog2(tx.port_mask);
       wait_cycles(20);
-      gm_change[0] = 1'b1;
-      @(posedge clk);
-      gm_change[0] = 1'b0;
-      sync_expect[0].push_back('{masters(port_role, 0, NP), 16'd0, 1'b1});
+      grandmaster_change(0);
       wait_cycles(300);
       @(negedge clk);
       msg.tx_stall = 1'b0;
